@@ -1,0 +1,31 @@
+module smie_ram_1r1w #(
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic [WIDTH-1:0]  wr_data,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+  output logic [WIDTH-1:0]  rd_data
+);
+
+  // behavioural model, stands in for the register file macros
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem_q[wr_addr] <= wr_data;
+    end
+  end
+
+  // a read of the address written in the same cycle returns the old word
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem_q[rd_addr];
+    end
+  end
+
+endmodule
