@@ -1,0 +1,208 @@
+#!/usr/bin/env python3
+"""Planted-fault runner for the RTL.
+
+draw: picks RTL lines with shuf and a fault for each from a fixed operator
+list, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
+table are kept, so later draws only add rows.
+
+run: applies every row whose unit is enabled to a copy of the tree and runs
+the row's test there. The row is killed when that test fails (a testbench
+cycle watchdog counts as a failure); a build error is reported separately
+and never counts as a kill.
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = ["id", "file", "line", "class", "old", "new", "test", "ci"]
+
+# fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+# unit to the test target that runs its own tests
+UNIT_TESTS = {
+    "smie_sbox": "test-crypto",
+    "smie_aes": "test-crypto",
+    "smie_tweak": "test-crypto",
+    "smie_mac": "test-crypto",
+    "smie_keystore": "test-keystore",
+    "smie_regs": "test-keystore",
+    "smie_ingress": "test-ingress",
+    "smie_dnport": "test-ingress",
+    "smie_optable": "test-optarb",
+    "smie_arb": "test-optarb",
+    "smie_wpath": "test-wrv",
+    "smie_rverify": "test-wrv",
+    "smie_faultq": "test-wrv",
+}
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|valid|ready|_en\b|_en_|state|count|cnt|credit|ptr|hold|wait|head|tail|free|live|busy|pick|grant")
+SKIP = re.compile(r"^\s*(//|/\*|\*|import|module|endmodule|localparam|parameter|input|output|typedef|`)")
+
+
+def unit_of(path):
+    base = os.path.basename(path)
+    for prefix, test in UNIT_TESTS.items():
+        if base.startswith(prefix):
+            return test
+    return None
+
+
+def candidates():
+    rows = []
+    for name in sorted(os.listdir("rtl")):
+        path = os.path.join("rtl", name)
+        if not name.endswith(".sv") or unit_of(path) is None:
+            continue
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if SKIP.match(text) or "assert" in text:
+                    continue
+                code = text.split("//")[0]
+                if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    rows.append((path, number, kind))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["openssl", "enc", "-aes-128-ctr", "-pass", "pass:" + seed, "-nosalt", "-pbkdf2"],
+                            input=b"\0" * 65536, capture_output=True, check=True).stdout
+    with tempfile.NamedTemporaryFile() as randfile:
+        randfile.write(source)
+        randfile.flush()
+        out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + randfile.name],
+                             input="\n".join(lines) + "\n", capture_output=True, text=True, check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
+    return [dict(zip(HEADER, line.split("\t"))) for line in lines[1:]]
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product\n")
+        handle.write("\t".join(HEADER) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[key]) for key in HEADER) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    picked = []
+    for kind in ("control", "data"):
+        keys = ["%s:%d" % (path, number) for path, number, k in pool if k == kind]
+        picked += [(key, kind) for key in shuf(keys, args.count // 2, args.seed + kind)]
+    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    for key, kind in picked:
+        path, number = key.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        code = text.split("//")[0]
+        for pattern, replacement in OPERATORS:
+            match = re.search(pattern, code)
+            if match:
+                new = code[:match.start()] + replacement + code[match.end():]
+                break
+        rows.append({"id": "M%02d" % next_id, "file": path, "line": number, "class": kind,
+                     "old": code.strip(), "new": new.strip(), "test": unit_of(path), "ci": "no"})
+        next_id += 1
+    write_table(rows)
+    print("table has %d rows" % len(rows))
+
+
+def apply(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(args):
+    rows = [row for row in read_table() if args.all or row["ci"] == "yes"]
+    if not rows:
+        print("no mutant rows enabled")
+        print("0 passed, 1 failed")
+        return 1
+    killed = survived = broken = 0
+    for row in rows:
+        work = os.path.abspath(os.path.join(args.build, row["id"]))
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply(row, work):
+            print("%s: line gone, %s" % (row["id"], row["file"]))
+            broken += 1
+            continue
+        target = row["test"]
+        result = subprocess.run(["make", "-s", target, "BUILD=" + os.path.join(work, "build")], cwd=work,
+                                capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        if re.search(r"BUILD FAILED|%Error|error:", log) and not re.search(r"[0-9]+ passed, [0-9]+ failed", log):
+            print("%s: does not build" % row["id"])
+            broken += 1
+        elif result.returncode != 0:
+            print("%s: killed by %s" % (row["id"], target))
+            killed += 1
+        else:
+            print("%s: SURVIVED %s (%s:%s)" % (row["id"], target, row["file"], row["line"]))
+            survived += 1
+        if not args.keep:
+            shutil.rmtree(work, ignore_errors=True)
+    print("mutants: %d killed, %d survived, %d not built" % (killed, survived, broken))
+    print("%d passed, %d failed" % (killed, survived + broken))
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="stade-mie")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--keep", action="store_true")
+    args = parser.parse_args()
+    return draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
