@@ -1,0 +1,581 @@
+module smie_regs_tb;
+  import smie_pkg::*;
+  import smie_regs_pkg::*;
+
+  localparam int unsigned TIMEOUT_CYCLES = 2000;
+
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            keystore_ready;
+  logic                                            psel;
+  logic                                            penable;
+  logic                                            pwrite;
+  logic            [ APB_ADDR_W-1:0]               paddr;
+  logic            [ APB_DATA_W-1:0]               pwdata;
+  logic            [ APB_DATA_W-1:0]               prdata;
+  logic                                            pready;
+  logic                                            pslverr;
+  logic                                            cmd_valid;
+  smie_ks_cmd_t                                    cmd;
+  logic                                            cmd_ready;
+  logic                                            done_valid;
+  smie_ks_status_e                                 done_status;
+  logic            [  NUM_SLOTS-1:0]               slot_bound;
+  logic            [  NUM_SLOTS-1:0]               slot_usable;
+  logic            [  NUM_SLOTS-1:0]               slot_hold;
+  logic            [  NUM_SLOTS-1:0]               slot_closing;
+  logic            [  NUM_SLOTS-1:0][DOMAIN_W-1:0] slot_domain;
+  logic            [  NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen;
+  logic            [  NUM_SLOTS-1:0][WEIGHT_W-1:0] slot_weight;
+  logic            [  NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_rd;
+  logic            [  NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_wr;
+  logic            [   NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
+  logic                                            pop_valid;
+  logic            [   DOMAIN_W-1:0]               pop_domain;
+  logic                                            clear_valid;
+  logic            [   DOMAIN_W-1:0]               clear_domain;
+  logic            [NUM_DOMAINS-1:0][FQ_CNT_W-1:0] fq_count;
+  smie_fault_t     [NUM_DOMAINS-1:0]               fq_head;
+  logic            [NUM_DOMAINS-1:0]               fq_overflow;
+  logic            [NUM_DOMAINS-1:0][  DROP_W-1:0] fq_drops;
+  logic            [NUM_DOMAINS-1:0]               irq;
+  logic                                            pick_valid;
+  logic            [     SLOT_W-1:0]               pick_slot;
+  logic                                            mac_valid;
+  smie_mac_out_t                                   mac_out;
+  logic                                            tweak_rd_en;
+  logic            [     SLOT_W-1:0]               tweak_rd_slot;
+  logic            [ KEY_PAIR_W-1:0]               tweak_rd_key;
+  logic                                            tweak_block;
+  logic                                            mac_block;
+  logic            [ KEY_PAIR_W-1:0]               mac_rd_key;
+  logic            [ KEY_PAIR_W-1:0]               search_rd_key;
+  logic                                            search_block;
+  logic            [     SLOT_W-1:0]               query_slot;
+
+  smie_regs #(
+      .SMIE_HAS_SEARCH(1'b1),
+      .SMIE_HAS_SCRUB (1'b1)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .keystore_regs_ready      (keystore_ready),
+      .psel                     (psel),
+      .penable                  (penable),
+      .pwrite                   (pwrite),
+      .paddr                    (paddr),
+      .pwdata                   (pwdata),
+      .prdata                   (prdata),
+      .pready                   (pready),
+      .pslverr                  (pslverr),
+      .regs_keystore_cmd_valid  (cmd_valid),
+      .regs_keystore_cmd        (cmd),
+      .keystore_regs_cmd_ready  (cmd_ready),
+      .keystore_regs_done_valid (done_valid),
+      .keystore_regs_done_status(done_status),
+      .keystore_regs_slot_bound (slot_bound),
+      .keystore_regs_slot_domain(slot_domain),
+      .regs_arb_src_weight      (src_weight),
+      .regs_faultq_pop_valid    (pop_valid),
+      .regs_faultq_pop_domain   (pop_domain),
+      .regs_faultq_clear_valid  (clear_valid),
+      .regs_faultq_clear_domain (clear_domain),
+      .faultq_regs_count        (fq_count),
+      .faultq_regs_head         (fq_head),
+      .faultq_regs_overflow     (fq_overflow),
+      .faultq_regs_drops        (fq_drops),
+      .irq                      (irq)
+  );
+
+  smie_keystore #(
+      .SMIE_HAS_SEARCH(1'b1)
+  ) u_keystore (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .keystore_top_ready          (keystore_ready),
+      .regs_keystore_cmd_valid     (cmd_valid),
+      .regs_keystore_cmd           (cmd),
+      .keystore_regs_cmd_ready     (cmd_ready),
+      .keystore_regs_done_valid    (done_valid),
+      .keystore_regs_done_status   (done_status),
+      .keystore_slot_bound         (slot_bound),
+      .keystore_slot_usable        (slot_usable),
+      .keystore_slot_hold          (slot_hold),
+      .keystore_slot_closing       (slot_closing),
+      .keystore_slot_domain        (slot_domain),
+      .keystore_slot_gen           (slot_gen),
+      .keystore_slot_weight        (slot_weight),
+      .keystore_slot_max_rd        (slot_max_rd),
+      .keystore_slot_max_wr        (slot_max_wr),
+      .arb_keystore_pick_valid     (pick_valid),
+      .arb_keystore_pick_slot      (pick_slot),
+      .arb_keystore_pick_refuse    (1'b0),
+      .mac_keystore_out_valid      (mac_valid),
+      .mac_keystore_out            (mac_out),
+      .ingress_keystore_rdone_valid('0),
+      .ingress_keystore_rdone_slot ('0),
+      .keystore_optable_query_slot (query_slot),
+      .optable_keystore_slot_live  (1'b0),
+      .tweak_keystore_rd_en        (tweak_rd_en),
+      .tweak_keystore_rd_slot      (tweak_rd_slot),
+      .keystore_tweak_rd_key       (tweak_rd_key),
+      .keystore_tweak_block        (tweak_block),
+      .mac_keystore_rd_en          (1'b0),
+      .mac_keystore_rd_slot        ('0),
+      .keystore_mac_rd_key         (mac_rd_key),
+      .keystore_mac_block          (mac_block),
+      .search_keystore_rd_en       (1'b0),
+      .search_keystore_rd_slot     ('0),
+      .keystore_search_rd_key      (search_rd_key),
+      .keystore_search_block       (search_block)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // fault queue model, one queue of records per domain
+  smie_fault_t fault_queue   [NUM_DOMAINS] [$];
+  bit          fault_overflow[NUM_DOMAINS];
+  int unsigned fault_drops   [NUM_DOMAINS];
+
+  always @(posedge clk) begin
+    if (rst_n && pop_valid) begin
+      if (fault_queue[pop_domain].size() == 0) check(0, "pop of an empty queue");
+      else void'(fault_queue[pop_domain].pop_front());
+    end
+    if (rst_n && clear_valid) begin
+      fault_overflow[clear_domain] = 1'b0;
+      fault_drops[clear_domain]    = 0;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      fq_count[d]    = FQ_CNT_W'(fault_queue[d].size());
+      fq_head[d]     = (fault_queue[d].size() != 0) ? fault_queue[d][0] : '0;
+      fq_overflow[d] = fault_overflow[d];
+      fq_drops[d]    = DROP_W'(fault_drops[d]);
+    end
+  end
+
+  task automatic file_fault(int domain, smie_fault_t record);
+    @(negedge clk);
+    if (fault_queue[domain].size() < FQ_DEPTH) begin
+      fault_queue[domain].push_back(record);
+    end else begin
+      fault_overflow[domain] = 1'b1;
+      fault_drops[domain]++;
+    end
+  endtask
+
+  // apb master
+  function automatic logic [APB_ADDR_W-1:0] address(int page, logic [REG_OFFSET_W-1:0] offset);
+    return {DOMAIN_W'(page), offset};
+  endfunction
+
+  task automatic apb(bit write, int page, logic [REG_OFFSET_W-1:0] offset,
+                     logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                     output bit error, output int waits);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address(page, offset);
+    pwdata  = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    @(posedge clk);
+    while (!pready) begin
+      waits++;
+      @(posedge clk);
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic wr(int page, logic [REG_OFFSET_W-1:0] offset, logic [APB_DATA_W-1:0] data,
+                    bit expect_error = 1'b0);
+    logic [APB_DATA_W-1:0] rdata;
+    bit error;
+    int waits;
+    apb(1'b1, page, offset, data, rdata, error, waits);
+    check(error == expect_error, $sformatf(
+          "write page %0d offset %h: pslverr %0d", page, offset, error));
+  endtask
+
+  task automatic rd(int page, logic [REG_OFFSET_W-1:0] offset, output logic [APB_DATA_W-1:0] data,
+                    input bit expect_error = 1'b0);
+    bit error;
+    int waits;
+    apb(1'b0, page, offset, '0, data, error, waits);
+    check(error == expect_error, $sformatf(
+          "read page %0d offset %h: pslverr %0d", page, offset, error));
+  endtask
+
+  task automatic expect_read(int page, logic [REG_OFFSET_W-1:0] offset,
+                             logic [APB_DATA_W-1:0] expected, string what);
+    logic [APB_DATA_W-1:0] data;
+    rd(page, offset, data);
+    check(data == expected, $sformatf(
+          "%s: page %0d offset %h read %h, expected %h", what, page, offset, data, expected));
+  endtask
+
+  // command, then poll CMD_STATUS until BUSY falls
+  task automatic command(int page, smie_regs_cmd_e opcode, smie_regs_status_e expected,
+                         string what);
+    logic [APB_DATA_W-1:0] status;
+    int polls = 0;
+    wr(page, REG_CMD, 32'(opcode));
+    do begin
+      rd(page, REG_CMD_STATUS, status);
+      polls++;
+    end while (status[CMD_STATUS_BUSY_SHIFT] && (polls < TIMEOUT_CYCLES));
+    check(status[CMD_STATUS_CODE_SHIFT+:CMD_STATUS_CODE_WIDTH] == expected, $sformatf(
+          "%s: status %0d, expected %0d",
+          what,
+          status[CMD_STATUS_CODE_SHIFT+:CMD_STATUS_CODE_WIDTH],
+          expected
+          ));
+  endtask
+
+  task automatic bind_slot(int page, int slot, int domain, int weight, int max_rd, int max_wr,
+                           smie_regs_status_e expected, string what);
+    wr(page, REG_ARG_SLOT, 32'(slot));
+    wr(page, REG_ARG_DOMAIN, 32'(domain));
+    wr(page, REG_ARG_WEIGHT, 32'(weight));
+    wr(page, REG_ARG_MAX_RD, 32'(max_rd));
+    wr(page, REG_ARG_MAX_WR, 32'(max_wr));
+    command(page, CMD_SLOT_BIND, expected, what);
+  endtask
+
+  task automatic stage_key(int page, logic [KEY_W-1:0] k1, logic [KEY_W-1:0] k2);
+    for (int w = 0; w < 4; w++) begin
+      wr(page, REG_KEY1_0 + REG_OFFSET_W'(4 * w), k1[32*w+:32]);
+      wr(page, REG_KEY2_0 + REG_OFFSET_W'(4 * w), k2[32*w+:32]);
+    end
+  endtask
+
+  // the key row through the tweak read port
+  task automatic read_key(int slot, output logic [KEY_PAIR_W-1:0] key);
+    @(negedge clk);
+    tweak_rd_en   = 1'b1;
+    tweak_rd_slot = SLOT_W'(slot);
+    @(negedge clk);
+    tweak_rd_en = 1'b0;
+    key         = tweak_rd_key;
+  endtask
+
+  // tests
+  task automatic test_map();
+    logic [APB_DATA_W-1:0] data;
+    bit error;
+    int waits;
+
+    apb(1'b0, 0, REG_ID, '0, data, error, waits);
+    check(waits >= 50, $sformatf("first access waits for zeroization (%0d cycles)", waits));
+    check(data == 32'h534D_4945, "ID");
+    for (int p = 0; p < NUM_PAGES; p++) expect_read(p, REG_ID, 32'h534D_4945, "ID on every page");
+    expect_read(5, REG_CONFIG, 32'h3, "CONFIG");
+
+    for (int s = 0; s < 4; s++) begin
+      expect_read(0, REG_PORT_WEIGHT_0 + REG_OFFSET_W'(4 * s), 32'd1, "port weight reset");
+    end
+    expect_read(0, REG_MAINT_WEIGHT, 32'd1, "maintenance weight reset");
+    check(src_weight == {NUM_SRCS{8'd1}}, "weights at the arbiter after reset");
+    expect_read(0, REG_SCRUB_INTERVAL, 32'd1024, "scrub interval reset");
+    expect_read(0, REG_SCRUB_CTRL, 32'd0, "scrub enable reset");
+    expect_read(0, REG_CMD_STATUS, 32'd0, "command status reset");
+
+    // unmapped offsets
+    rd(0, 12'h084, data, 1'b1);
+    rd(3, 12'hFFC, data, 1'b1);
+    rd(0, 12'h900, data, 1'b1);
+    wr(2, 12'h050, 32'hFFFF_FFFF, 1'b1);
+    wr(0, 12'h828, 32'hFFFF_FFFF, 1'b1);
+
+    // host registers seen from another page
+    expect_read(3, REG_PORT_WEIGHT_0, 32'd0, "host register from page 3");
+    expect_read(3, REG_SCRUB_INTERVAL, 32'd0, "host register from page 3");
+    wr(3, REG_SCRUB_INTERVAL, 32'd77);
+    wr(3, REG_SCRUB_CTRL, 32'd1);
+    expect_read(0, REG_SCRUB_INTERVAL, 32'd1024, "page 3 write ignored");
+    expect_read(0, REG_SCRUB_CTRL, 32'd0, "page 3 write ignored");
+    wr(0, REG_SCRUB_INTERVAL, 32'hFFFF_FFFF);
+    wr(0, REG_SCRUB_CTRL, 32'hFFFF_FFFF);
+    expect_read(0, REG_SCRUB_INTERVAL, 32'h00FF_FFFF, "scrub interval field");
+    expect_read(0, REG_SCRUB_CTRL, 32'd1, "scrub enable field");
+
+    // read-only registers ignore writes
+    wr(0, REG_PORT_WEIGHT_1, 32'd9);
+    expect_read(0, REG_PORT_WEIGHT_1, 32'd1, "port weight is read-only");
+
+    // argument fields and write-only keys
+    wr(4, REG_ARG_SLOT, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_DOMAIN, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_WEIGHT, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_MAX_RD, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_MAX_WR, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_BASE_LO, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_BASE_HI, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_LINES, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_MAX_WEIGHT, 32'hFFFF_FFFF);
+    wr(4, REG_ARG_PORT, 32'hFFFF_FFFF);
+    wr(4, REG_KEY1_2, 32'h1234_5678);
+    expect_read(4, REG_ARG_SLOT, 32'h3F, "ARG_SLOT field");
+    expect_read(4, REG_ARG_DOMAIN, 32'h7, "ARG_DOMAIN field");
+    expect_read(4, REG_ARG_WEIGHT, 32'hFF, "ARG_WEIGHT field");
+    expect_read(4, REG_ARG_MAX_RD, 32'hFF, "ARG_MAX_RD field");
+    expect_read(4, REG_ARG_MAX_WR, 32'hFF, "ARG_MAX_WR field");
+    expect_read(4, REG_ARG_BASE_LO, 32'hFFFF_FFC0, "ARG_BASE_LO field");
+    expect_read(4, REG_ARG_BASE_HI, 32'hFF, "ARG_BASE_HI field");
+    expect_read(4, REG_ARG_LINES, 32'hFFFF_FFFF, "ARG_LINES field");
+    expect_read(4, REG_ARG_MAX_WEIGHT, 32'h3, "ARG_MAX_WEIGHT field");
+    expect_read(4, REG_ARG_PORT, 32'h7, "ARG_PORT field");
+    expect_read(4, REG_KEY1_2, 32'h0, "key staging reads zero");
+    expect_read(5, REG_ARG_SLOT, 32'h0, "arguments are per page");
+  endtask
+
+  task automatic test_commands();
+    logic [KEY_W-1:0] k1;
+    logic [KEY_W-1:0] k2;
+    logic [KEY_PAIR_W-1:0] key;
+    logic [APB_DATA_W-1:0] data;
+
+    bind_slot(2, 12, 3, 4, 24, 12, STATUS_NOT_OWNER, "bind from page 2");
+    bind_slot(0, 12, 3, 0, 24, 12, STATUS_BAD_ARG, "bind with weight 0");
+    bind_slot(0, 12, 3, 4, 24, 12, STATUS_OK, "bind slot 12 to domain 3");
+    check(
+        slot_bound[12] && (slot_domain[12] == 3) && (slot_weight[12] == 4)
+          && (slot_max_rd[12] == 24) && (slot_max_wr[12] == 12),
+        "slot 12 table entry");
+    bind_slot(0, 12, 5, 4, 24, 12, STATUS_NOT_OWNER, "bind slot 12 to another domain");
+
+    // slot status per page
+    wr(0, REG_ARG_SLOT, 32'd12);
+    wr(3, REG_ARG_SLOT, 32'd12);
+    wr(6, REG_ARG_SLOT, 32'd12);
+    expect_read(0, REG_SLOT_STATUS, 32'h301, "host sees slot 12");
+    expect_read(3, REG_SLOT_STATUS, 32'h301, "owner sees slot 12");
+    expect_read(6, REG_SLOT_STATUS, 32'h0, "other domain does not see slot 12");
+
+    // key load, byte 4w of the key in bits [7:0] of word w
+    k1 = 128'h0f0e0d0c_0b0a0908_07060504_03020100;
+    k2 = 128'h1f1e1d1c_1b1a1918_17161514_13121110;
+    stage_key(4, k1, k2);
+    wr(4, REG_ARG_SLOT, 32'd12);
+    command(4, CMD_KEY_LOAD, STATUS_NOT_OWNER, "key load from a page that does not own");
+    stage_key(3, k1, k2);
+    command(3, CMD_KEY_LOAD, STATUS_OK, "key load slot 12");
+    read_key(12, key);
+    check(key == {k2, k1}, $sformatf("slot 12 key row %h", key));
+    for (int b = 0; b < 32; b++) begin
+      check(key[8*b+:8] == 8'(b), $sformatf("key byte %0d", b));
+    end
+    check((slot_gen[12] == 1) && slot_usable[12], "generation and key valid after the load");
+
+    // the staging words were cleared, so the next load writes zeros
+    command(3, CMD_KEY_LOAD, STATUS_OK, "key load with cleared staging");
+    read_key(12, key);
+    check(key == '0, "cleared staging loads a zero key");
+
+    // port weights
+    wr(0, REG_ARG_PORT, 32'd2);
+    wr(0, REG_ARG_WEIGHT, 32'd2);
+    command(0, CMD_PORT_WEIGHT, STATUS_OK, "port 2 weight");
+    expect_read(0, REG_PORT_WEIGHT_2, 32'd2, "port 2 weight register");
+    check(src_weight[2] == 2, "port 2 weight at the arbiter");
+    wr(0, REG_ARG_PORT, 32'd4);
+    wr(0, REG_ARG_WEIGHT, 32'd9);
+    command(0, CMD_PORT_WEIGHT, STATUS_OK, "maintenance weight");
+    expect_read(0, REG_MAINT_WEIGHT, 32'd9, "maintenance weight register");
+    check(src_weight[SRC_MAINT] == 9, "maintenance weight at the arbiter");
+    wr(0, REG_ARG_PORT, 32'd5);
+    command(0, CMD_PORT_WEIGHT, STATUS_BAD_ARG, "port 5");
+    wr(0, REG_ARG_PORT, 32'd1);
+    wr(0, REG_ARG_WEIGHT, 32'd0);
+    command(0, CMD_PORT_WEIGHT, STATUS_BAD_ARG, "weight 0");
+    wr(1, REG_ARG_PORT, 32'd1);
+    wr(1, REG_ARG_WEIGHT, 32'd3);
+    command(1, CMD_PORT_WEIGHT, STATUS_NOT_OWNER, "port weight from page 1");
+    expect_read(0, REG_PORT_WEIGHT_1, 32'd1, "refused weights leave port 1");
+
+    // commands without an engine and bad opcodes
+    command(3, CMD_INIT_RANGE, STATUS_UNSUPPORTED, "init_range");
+    command(3, CMD_SCRUB_REGION, STATUS_UNSUPPORTED, "scrub_region");
+    command(3, CMD_CORRECT, STATUS_UNSUPPORTED, "correct");
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_UNSUPPORTED), "correct result");
+    expect_read(2, REG_CORRECT_RESULT, 32'(CORRECT_IDLE), "correct result of another page");
+    command(3, CMD_NONE, STATUS_BAD_ARG, "opcode 0");
+    command(3, smie_regs_cmd_e'(4'd9), STATUS_BAD_ARG, "opcode 9");
+
+    // release from another domain, then from the owner
+    command(5, CMD_SLOT_RELEASE, STATUS_NOT_OWNER, "release from page 5");
+    wr(3, REG_ARG_SLOT, 32'd12);
+    command(3, CMD_SLOT_RELEASE, STATUS_OK, "release by the owner");
+    check(!slot_bound[12], "slot 12 free");
+    expect_read(0, REG_SLOT_STATUS, 32'h0, "host sees slot 12 free");
+    command(0, CMD_SLOT_RELEASE, STATUS_NOT_BOUND, "host release of a free slot");
+  endtask
+
+  // a key load that waits on key use, with commands of other pages meanwhile
+  task automatic test_busy();
+    logic [APB_DATA_W-1:0] data;
+    logic [KEY_PAIR_W-1:0] key;
+
+    bind_slot(0, 20, 2, 1, 1, 1, STATUS_OK, "bind slot 20 to domain 2");
+    @(negedge clk);
+    pick_valid = 1'b1;
+    pick_slot  = 6'd20;
+    @(negedge clk);
+    pick_valid = 1'b0;
+
+    stage_key(2, {4{32'hA5A5_0001}}, {4{32'h5A5A_0002}});
+    wr(2, REG_ARG_SLOT, 32'd20);
+    wr(2, REG_CMD, 32'(CMD_KEY_LOAD));
+    expect_read(2, REG_CMD_STATUS, 32'h103, "key load busy");
+
+    // writes while busy are refused or ignored
+    wr(2, REG_CMD, 32'(CMD_FAULT_POP));
+    wr(2, REG_ARG_SLOT, 32'd21);
+    wr(2, REG_KEY1_0, 32'hDEAD_BEEF);
+    expect_read(2, REG_ARG_SLOT, 32'd20, "argument write ignored while busy");
+
+    // another page runs a bind behind the load, a third pops its queue meanwhile
+    wr(0, REG_ARG_SLOT, 32'd21);
+    wr(0, REG_ARG_DOMAIN, 32'd2);
+    wr(0, REG_ARG_WEIGHT, 32'd1);
+    wr(0, REG_ARG_MAX_RD, 32'd1);
+    wr(0, REG_ARG_MAX_WR, 32'd1);
+    wr(0, REG_CMD, 32'(CMD_SLOT_BIND));
+    command(6, CMD_FAULT_POP, STATUS_OK, "fault pop while the key store is busy");
+    expect_read(0, REG_CMD_STATUS, 32'h103, "bind waits behind the key load");
+    expect_read(2, REG_CMD_STATUS, 32'h103, "key load still waits");
+
+    // the last key use ends the drain
+    @(negedge clk);
+    mac_valid        = 1'b1;
+    mac_out          = '0;
+    mac_out.ctx.kind = OP_WRITE;
+    mac_out.ctx.slot = 6'd20;
+    @(negedge clk);
+    mac_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    expect_read(2, REG_CMD_STATUS, 32'h000, "key load done");
+    expect_read(0, REG_CMD_STATUS, 32'h000, "bind done");
+    check(slot_bound[21] && (slot_domain[21] == 2), "slot 21 bound");
+    read_key(20, key);
+    check(key == {{4{32'h5A5A_0002}}, {4{32'hA5A5_0001}}}, "busy-time key write ignored");
+  endtask
+
+  task automatic test_faults();
+    smie_fault_t record;
+    logic [APB_DATA_W-1:0] data;
+
+    expect_read(3, REG_IRQ_STATUS, 32'd0, "no fault pending");
+    wr(3, REG_IRQ_ENABLE, 32'd1);
+    check(irq == '0, "no interrupt without a record");
+
+    record          = '0;
+    record.kind     = FAULT_READ;
+    record.syndrome = 7'd5;
+    record.slot     = 6'd12;
+    record.line     = 34'h2_1234_5678;
+    file_fault(3, record);
+    record.kind     = FAULT_DN_WRITE;
+    record.syndrome = 7'd0;
+    record.slot     = 6'd13;
+    record.line     = 34'h1;
+    file_fault(3, record);
+    repeat (2) @(negedge clk);
+    check(irq == 8'b0000_1000, "irq of domain 3");
+    expect_read(3, REG_FAULT_STATUS, 32'd2, "two records queued");
+    expect_read(4, REG_FAULT_STATUS, 32'd0, "domain 4 queue empty");
+    expect_read(3, REG_IRQ_STATUS, 32'd1, "interrupt status");
+
+    command(3, CMD_FAULT_POP, STATUS_OK, "pop first record");
+    expect_read(3, REG_FAULT_ADDR_LO, 32'h8D15_9E00, "address low");
+    expect_read(3, REG_FAULT_ADDR_HI, 32'h84, "address high");
+    expect_read(3, REG_FAULT_INFO, 32'h8001_050C, "record fields");
+    expect_read(4, REG_FAULT_INFO, 32'h0, "another page sees no record");
+    command(3, CMD_FAULT_POP, STATUS_OK, "pop second record");
+    expect_read(3, REG_FAULT_ADDR_LO, 32'h40, "address low of line 1");
+    expect_read(3, REG_FAULT_INFO, 32'h8005_000D, "second record fields");
+    command(3, CMD_FAULT_POP, STATUS_OK, "pop an empty queue");
+    expect_read(3, REG_FAULT_INFO, 32'h0, "empty pop is not valid");
+    expect_read(3, REG_FAULT_ADDR_LO, 32'h0, "empty pop clears the address");
+    repeat (2) @(negedge clk);
+    check(irq == '0, "irq falls with the queue empty");
+
+    // overflow and drops
+    for (int i = 0; i < FQ_DEPTH + 3; i++) file_fault(5, record);
+    expect_read(5, REG_FAULT_STATUS, 32'h110, "full queue with overflow");
+    expect_read(5, REG_FAULT_DROPS, 32'd3, "three drops");
+    wr(5, REG_IRQ_ENABLE, 32'd1);
+    repeat (2) @(negedge clk);
+    check(irq == 8'b0010_0000, "irq of domain 5");
+    wr(4, REG_FAULT_STATUS, 32'h100);
+    expect_read(5, REG_FAULT_STATUS, 32'h110, "page 4 does not clear domain 5");
+    wr(5, REG_FAULT_STATUS, 32'h0);
+    expect_read(5, REG_FAULT_DROPS, 32'd3, "writing 0 keeps the drops");
+    wr(5, REG_FAULT_STATUS, 32'h100);
+    expect_read(5, REG_FAULT_STATUS, 32'h010, "overflow cleared");
+    expect_read(5, REG_FAULT_DROPS, 32'd0, "drops cleared");
+    for (int i = 0; i < FQ_DEPTH; i++) command(5, CMD_FAULT_POP, STATUS_OK, "drain domain 5");
+    expect_read(5, REG_FAULT_STATUS, 32'h0, "domain 5 empty");
+    wr(5, REG_IRQ_ENABLE, 32'd0);
+    repeat (2) @(negedge clk);
+    check(irq == '0, "no interrupt left");
+  endtask
+
+  initial begin
+    passed        = 0;
+    failed        = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pick_valid    = 1'b0;
+    pick_slot     = '0;
+    mac_valid     = 1'b0;
+    mac_out       = '0;
+    tweak_rd_en   = 1'b0;
+    tweak_rd_slot = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      fault_overflow[d] = 1'b0;
+      fault_drops[d]    = 0;
+    end
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_map();
+    test_commands();
+    test_busy();
+    test_faults();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
