@@ -1,0 +1,43 @@
+BUILD ?= build
+CRYPTO_BUILD = $(BUILD)/crypto
+CRYPTO_BIN = $(CRYPTO_BUILD)/obj/Vsmie_crypto_tb
+
+CRYPTO_RTL := \
+  rtl/smie_pkg.sv \
+  rtl/smie_ram_1r1w.sv \
+  rtl/smie_sbox.sv \
+  rtl/smie_aes_round.sv \
+  rtl/smie_aes_key_step.sv \
+  rtl/smie_tweak.sv \
+  rtl/smie_mac.sv \
+  rtl/chk/smie_tweak_chk.sv \
+  rtl/chk/smie_mac_chk.sv \
+  rtl/chk/smie_tweak_bind.sv \
+  rtl/chk/smie_mac_bind.sv
+
+CRYPTO_TB := \
+  dv/unit/crypto/smie_crypto_aes_pipe.sv \
+  dv/unit/crypto/smie_crypto_tb.sv \
+  dv/unit/crypto/smie_crypto_exit.cpp
+
+CRYPTO_VECTORS := \
+  dv/tests/cases/aes_vectors.txt \
+  dv/tests/cases/tag_vectors.txt \
+  dv/tests/fixtures/fips197_vectors.txt
+
+.PHONY: test-crypto crypto-vectors
+
+# aes round pipeline, tweak and mac with their checkers, one build
+$(CRYPTO_BIN): $(CRYPTO_RTL) $(CRYPTO_TB) mk/crypto.mk
+	@mkdir -p $(CRYPTO_BUILD)
+	verilator --binary --timing --assert -j 0 \
+	  --x-initial unique --x-assign unique \
+	  --top-module smie_crypto_tb -Mdir $(CRYPTO_BUILD)/obj \
+	  $(CRYPTO_RTL) $(CRYPTO_TB)
+
+test-crypto: $(CRYPTO_BIN) $(CRYPTO_VECTORS)
+	$(CRYPTO_BIN) +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet
+
+# regenerates the committed vector files
+crypto-vectors:
+	python3 scripts/gen_vectors.py

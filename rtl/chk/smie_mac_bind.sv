@@ -1,0 +1,20 @@
+bind smie_mac smie_mac_chk u_smie_mac_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wpath_mac_merge_valid(wpath_mac_merge_valid),
+    .wpath_mac_merge_op(wpath_mac_merge.op),
+    .mac_wpath_merge_ready(mac_wpath_merge_ready),
+    .dnport_mac_rline_valid(dnport_mac_rline_valid),
+    .dnport_mac_rline_op(dnport_mac_rline.op),
+    .mac_dnport_rline_ready(mac_dnport_rline_ready),
+    .wpath_mac_wtag_valid(wpath_mac_wtag_valid),
+    .wpath_mac_wtag_op(wpath_mac_wtag.op),
+    .mac_wpath_wtag_ready(mac_wpath_wtag_ready),
+    .keystore_mac_block(keystore_mac_block),
+    .mac_keystore_rd_en(mac_keystore_rd_en),
+    .mac_tweak_rd_en(mac_tweak_rd_en),
+    .mac_out_valid(mac_out_valid),
+    .mac_out_op(mac_out.ctx.op),
+    .mac_out_kind(mac_out.ctx.kind),
+    .mac_out_gen_ok(mac_out.gen_ok)
+);
