@@ -1,0 +1,343 @@
+// read verifier tests, included into smie_wrv_tb
+
+function automatic int unsigned rsp_index(int unsigned port, int unsigned trk);
+  return port * NUM_RD_TRK + trk;
+endfunction
+
+function automatic bit rsp_matches(smie_rsp_t got, smie_mac_out_t out);
+  bit ok;
+  ok = out.tag_equal && out.gen_ok && !out.dn_err;
+  return got.trk == out.ctx.trk && got.data == out.data && got.slot == out.ctx.slot && got.counted
+        && got.resp == (ok ? RESP_OKAY : RESP_SLVERR) && got.poison == (!out.tag_equal || !out.gen_ok);
+endfunction
+
+// a verified line leaves one cycle after the mac result when nothing waits
+task automatic test_read_bypass_latency();
+  smie_mac_out_t outs[$];
+
+  start_test("read_bypass_latency");
+  reset_dut();
+  for (int i = 0; i < 8; i++) begin
+    outs.push_back(make_out(
+                   make_ctx(
+                       OP_READ, i % NUM_PORTS, (5 * i) % NUM_RD_TRK, new_op(), i + 1, 0
+                   ),
+                   random_line(),
+                   1'b1,
+                   1'b1,
+                   1'b0,
+                   1'b0
+                   ));
+  end
+  foreach (outs[i]) send_out(outs[i]);
+  idle(4);
+  check(seen_r.size() == outs.size(), $sformatf("%0d releases", seen_r.size()));
+  foreach (seen_r[i]) begin
+    int unsigned idx;
+    idx = {outs[i].ctx.src[PORT_W-1:0], outs[i].ctx.trk};
+    check(seen_r[i].port == outs[i].ctx.src && rsp_matches(seen_r[i].rsp, outs[i]), $sformatf(
+          "release %0d", i));
+    check(seen_r[i].at == mac_out_read_at[idx] + 1, $sformatf(
+          "release %0d latency %0d", i, seen_r[i].at - mac_out_read_at[idx]));
+  end
+  check(seen_fault.size() == 0, "no faults for clean reads");
+  end_test();
+endtask
+
+// a line without order or room waits in the buffer while others pass
+task automatic test_read_order_hold();
+  smie_mac_out_t held;
+  smie_mac_out_t held_room;
+  smie_mac_out_t passing[$];
+
+  start_test("read_order_hold");
+  reset_dut();
+  held = make_out(make_ctx(OP_READ, 1, 3, new_op(), 7, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  held_room =
+      make_out(make_ctx(OP_READ, 2, 0, new_op(), 8, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  passing.push_back(
+      make_out(make_ctx(OP_READ, 1, 4, new_op(), 9, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0));
+  passing.push_back(
+      make_out(make_ctx(OP_READ, 1, 5, new_op(), 9, 0), random_line(), 1'b0, 1'b1, 1'b0, 1'b0));
+  order_ok[1][3] = 1'b0;
+  room[2]        = 1'b0;
+  tick();
+  send_out(held);
+  send_out(held_room);
+  foreach (passing[i]) send_out(passing[i]);
+  idle(10);
+  check(seen_r.size() == 2, $sformatf("%0d releases while held", seen_r.size()));
+  foreach (seen_r[i])
+    check(rsp_matches(seen_r[i].rsp, passing[i]), $sformatf("passing read %0d", i));
+  clear_seen();
+  order_ok[1][3] = 1'b1;
+  idle(4);
+  check(seen_r.size() == 1 && seen_r[0].port == 1 && rsp_matches(seen_r[0].rsp, held),
+        "held read released from the buffer");
+  clear_seen();
+  room[2] = 1'b1;
+  idle(4);
+  check(seen_r.size() == 1 && seen_r[0].port == 2 && rsp_matches(seen_r[0].rsp, held_room),
+        "read held for room released");
+  end_test();
+endtask
+
+// mismatches answer SLVERR with poison, downstream errors SLVERR without, all with data as read
+task automatic test_read_verdicts();
+  smie_mac_out_t outs[3];
+
+  start_test("read_verdicts");
+  reset_dut();
+  outs[0] =
+      make_out(make_ctx(OP_READ, 0, 1, new_op(), 20, 3), random_line(), 1'b0, 1'b1, 1'b0, 1'b0);
+  outs[1] =
+      make_out(make_ctx(OP_READ, 1, 2, new_op(), 21, 4), random_line(), 1'b1, 1'b0, 1'b0, 1'b0);
+  outs[2] =
+      make_out(make_ctx(OP_READ, 2, 3, new_op(), 22, 5), random_line(), 1'b1, 1'b1, 1'b1, 1'b0);
+  foreach (outs[i]) send_out(outs[i]);
+  idle(4);
+  check(seen_r.size() == 3, "three releases");
+  foreach (seen_r[i]) begin
+    check(rsp_matches(seen_r[i].rsp, outs[i]) && seen_r[i].rsp.resp == RESP_SLVERR, $sformatf(
+          "verdict %0d", i));
+  end
+  check(seen_r.size() == 3 && seen_r[0].rsp.poison && seen_r[1].rsp.poison && !seen_r[2].rsp.poison,
+        "poison only on a mismatch");
+  check(seen_fault.size() == 3, "three fault records");
+  if (seen_fault.size() == 3) begin
+    check(
+        seen_fault[0].domain == 3 && seen_fault[0].record.kind == FAULT_READ
+            && seen_fault[0].record.syndrome == outs[0].syndrome && seen_fault[0].record.slot == 20
+            && seen_fault[0].record.line == outs[0].ctx.line,
+        "tag mismatch record");
+    check(seen_fault[1].domain == 4 && seen_fault[1].record.kind == FAULT_READ,
+          "generation record");
+    check(
+        seen_fault[2].domain == 5 && seen_fault[2].record.kind == FAULT_DN_READ
+            && seen_fault[2].record.syndrome == '0,
+        "downstream error record");
+  end
+  end_test();
+endtask
+
+// refused reads answer SLVERR with zero data and are not counted
+task automatic test_refused_reads();
+  smie_ctx_t     ctx;
+  smie_mac_out_t out;
+
+  start_test("refused_reads");
+  reset_dut();
+  ctx = make_ctx(OP_READ, 3, 31, new_op(), 40, 6);
+  out = make_out(make_ctx(OP_READ, 3, 30, new_op(), 41, 6), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  order_ok[3][31] = 1'b0;
+  tick();
+  // refusal and a verified line in the same cycle
+  refuse_valid  = 1'b1;
+  refuse        = ctx;
+  mac_out_valid = 1'b1;
+  mac_out       = out;
+  tick();
+  refuse_valid  = 1'b0;
+  mac_out_valid = 1'b0;
+  idle(6);
+  check(seen_r.size() == 1 && rsp_matches(seen_r[0].rsp, out), "verified line passes the refusal");
+  clear_seen();
+  order_ok[3][31] = 1'b1;
+  idle(4);
+  check(seen_r.size() == 1, "refused read released");
+  if (seen_r.size() == 1) begin
+    check(
+        seen_r[0].port == 3 && seen_r[0].rsp.trk == 31 && seen_r[0].rsp.resp == RESP_SLVERR
+            && seen_r[0].rsp.data == '0 && !seen_r[0].rsp.counted && !seen_r[0].rsp.poison
+            && seen_r[0].rsp.slot == 40,
+        "refused read response");
+  end
+  check(seen_fault.size() == 0, "no fault for a refusal");
+  end_test();
+endtask
+
+// random lines, refusals, order bits and room against a model of the outstanding reads
+task automatic test_read_random_release();
+  localparam int unsigned CYCLES = 3000;
+  bit            busy         [RBUF_DEPTH];
+  bit            refused      [RBUF_DEPTH];
+  smie_mac_out_t expect_out   [RBUF_DEPTH];
+  smie_ctx_t     expect_refuse[RBUF_DEPTH];
+  int unsigned   sent;
+  int unsigned   checked;
+  int unsigned   outstanding;
+
+  start_test("read_random_release");
+  reset_dut();
+  sent        = 0;
+  checked     = 0;
+  outstanding = 0;
+  for (int i = 0; i < RBUF_DEPTH; i++) busy[i] = 1'b0;
+
+  for (int c = 0; c < CYCLES + TIMEOUT; c++) begin
+    bit draining;
+    draining = (c >= CYCLES);
+    if (draining && outstanding == 0) break;
+
+    // releases seen so far
+    while (checked < seen_r.size()) begin
+      int unsigned idx;
+      idx = rsp_index(seen_r[checked].port, seen_r[checked].rsp.trk);
+      check(busy[idx], $sformatf("release of idle entry %0d", idx));
+      if (busy[idx]) begin
+        if (refused[idx]) begin
+          check(
+              seen_r[checked].rsp.resp == RESP_SLVERR && seen_r[checked].rsp.data == '0
+                  && !seen_r[checked].rsp.counted && seen_r[checked].rsp.slot == expect_refuse[idx].slot,
+              $sformatf("refused entry %0d", idx));
+        end else begin
+          check(rsp_matches(seen_r[checked].rsp, expect_out[idx]), $sformatf("entry %0d", idx));
+        end
+        busy[idx] = 1'b0;
+        outstanding--;
+      end
+      checked++;
+    end
+
+    // order bits and room
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      order_ok[p] = draining ? '1 : ($urandom | $urandom);
+      room[p]     = draining ? 1'b1 : 1'(($urandom % 5) != 0);
+    end
+
+    // new line and refusal
+    mac_out_valid = 1'b0;
+    refuse_valid  = 1'b0;
+    if (!draining) begin
+      int unsigned idx;
+      int unsigned kind_draw;
+      idx = $urandom % RBUF_DEPTH;
+      kind_draw = $urandom % 10;
+      if (!busy[idx] && kind_draw < 7) begin
+        smie_mac_out_t out;
+        out = make_out(
+            make_ctx(
+                OP_READ, idx / NUM_RD_TRK, idx % NUM_RD_TRK, new_op(), $urandom % NUM_SLOTS, 0
+            ),
+            random_line(),
+            1'($urandom % 8 != 0),
+            1'($urandom % 16 != 0),
+            1'($urandom % 16 == 0),
+            1'b0
+        );
+        busy[idx] = 1'b1;
+        refused[idx] = 1'b0;
+        expect_out[idx] = out;
+        outstanding++;
+        sent++;
+        mac_out_valid = 1'b1;
+        mac_out       = out;
+      end
+      idx = $urandom % RBUF_DEPTH;
+      if (!busy[idx] && kind_draw == 9) begin
+        smie_ctx_t ctx;
+        ctx = make_ctx(OP_READ, idx / NUM_RD_TRK, idx % NUM_RD_TRK, new_op(), $urandom % NUM_SLOTS,
+                       0);
+        busy[idx] = 1'b1;
+        refused[idx] = 1'b1;
+        expect_refuse[idx] = ctx;
+        outstanding++;
+        sent++;
+        refuse_valid = 1'b1;
+        refuse       = ctx;
+      end
+    end
+    tick();
+  end
+  mac_out_valid = 1'b0;
+  refuse_valid  = 1'b0;
+  idle(2);
+  check(outstanding == 0, $sformatf("%0d reads never released", outstanding));
+  check(sent > 1000, $sformatf("only %0d reads sent", sent));
+  order_ok = '1;
+  room     = '1;
+  end_test();
+endtask
+
+typedef struct {
+  smie_op_kind_e    kind;
+  bit               tag_equal;
+  bit               gen_ok;
+  bit               dn_err;
+  bit               merged;
+  smie_fault_kind_e fault;
+} fault_case_t;
+
+// fault kinds for every mac result kind
+task automatic test_fault_filing();
+  fault_case_t cases[$];
+  smie_mac_out_t outs[$];
+  int unsigned expected[$];
+  int unsigned pwrite_op;
+
+  start_test("fault_filing");
+  reset_dut();
+  cases = '{
+      '{OP_READ, 1, 1, 0, 0, FAULT_NONE},
+      '{OP_READ, 0, 1, 0, 0, FAULT_READ},
+      '{OP_READ, 1, 0, 0, 0, FAULT_READ},
+      '{OP_READ, 0, 0, 1, 0, FAULT_DN_READ},
+      '{OP_PWRITE, 1, 1, 0, 0, FAULT_NONE},
+      '{OP_PWRITE, 0, 1, 0, 1, FAULT_NONE},
+      '{OP_PWRITE, 0, 1, 0, 0, FAULT_PWRITE},
+      '{OP_PWRITE, 1, 0, 0, 0, FAULT_PWRITE},
+      '{OP_PWRITE, 1, 1, 1, 0, FAULT_DN_READ},
+      '{OP_SCRUB, 1, 1, 0, 0, FAULT_NONE},
+      '{OP_SCRUB, 0, 1, 0, 0, FAULT_SCRUB},
+      '{OP_SCRUB, 0, 1, 1, 0, FAULT_DN_READ},
+      '{OP_RAW, 0, 1, 0, 0, FAULT_NONE},
+      '{OP_RAW, 1, 1, 1, 0, FAULT_DN_READ},
+      '{OP_WRITE, 0, 0, 0, 0, FAULT_NONE},
+      '{OP_INIT, 0, 1, 0, 0, FAULT_NONE},
+      '{OP_WBACK, 0, 1, 0, 0, FAULT_NONE}
+  };
+  foreach (cases[i]) begin
+    smie_ctx_t   ctx;
+    int unsigned op;
+    // the second pass reuses the op of the verified first pass
+    if (cases[i].kind == OP_PWRITE && cases[i].merged) begin
+      op = pwrite_op;
+    end else begin
+      op = next_op;
+      next_op++;
+    end
+    if (cases[i].kind == OP_PWRITE && !cases[i].merged && cases[i].tag_equal && cases[i].gen_ok
+          && !cases[i].dn_err) begin
+      pwrite_op = op;
+    end
+    ctx = make_ctx(
+        cases[i].kind,
+        cases[i].kind inside {OP_INIT, OP_WBACK, OP_SCRUB, OP_RAW} ? SRC_MAINT : i % NUM_PORTS,
+        i,
+        op,
+        i,
+        i % NUM_DOMAINS
+    );
+    if (cases[i].kind inside {OP_WRITE, OP_INIT, OP_WBACK}) send_wtag(ctx);
+    outs.push_back(
+        make_out(
+        ctx, random_line(), cases[i].tag_equal, cases[i].gen_ok, cases[i].dn_err, cases[i].merged));
+    if (cases[i].fault != FAULT_NONE) expected.push_back(i);
+  end
+  foreach (outs[i]) send_out(outs[i]);
+  idle(20);
+  check(seen_fault.size() == expected.size(), $sformatf(
+        "%0d records, %0d expected", seen_fault.size(), expected.size()));
+  foreach (seen_fault[j]) begin
+    if (j < expected.size()) begin
+      int unsigned i;
+      i = expected[j];
+      check(
+          seen_fault[j].domain == outs[i].ctx.domain && seen_fault[j].record.kind == cases[i].fault
+              && seen_fault[j].record.slot == outs[i].ctx.slot && seen_fault[j].record.line == outs[i].ctx.line
+              && seen_fault[j].record.syndrome == (cases[i].fault == FAULT_DN_READ ? '0 : outs[i].syndrome),
+          $sformatf("record of case %0d", i));
+    end
+  end
+  end_test();
+endtask

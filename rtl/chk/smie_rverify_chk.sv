@@ -1,0 +1,119 @@
+module smie_rverify_chk
+  import smie_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          mac_out_valid,
+    // the checker looks at the verdict fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_mac_out_t                                 mac_out,
+    input smie_ctx_t                                     optable_refuse,
+    input smie_rsp_t                                     rverify_ingress_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                          optable_refuse_valid,
+    input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] ingress_rverify_order_ok,
+    input logic          [NUM_PORTS-1:0]                 ingress_rverify_room,
+    input logic          [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
+    input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_ready_q,
+    input logic                                          rel_pick_valid,
+    input logic                                          rel_pick_entry,
+    input logic                                          rel_pick_bypass,
+    input logic          [   PORT_W-1:0]                 rel_pick_port,
+    input logic          [ RD_TRK_W-1:0]                 rel_pick_trk,
+    input logic                                          rverify_faultq_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_fault_t                                   rverify_faultq_record
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic                  mac_out_read;
+  logic                  mac_out_ok;
+  logic [RBUF_IDX_W-1:0] mac_out_idx;
+  logic                  refuse_read;
+  logic [RBUF_IDX_W-1:0] refuse_idx;
+  logic [    PORT_W-1:0] release_port;
+  logic [RBUF_IDX_W-1:0] release_idx;
+
+  assign mac_out_read = mac_out_valid && mac_out.ctx.kind == OP_READ;
+  assign mac_out_ok   = mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
+  assign mac_out_idx  = {mac_out.ctx.src[PORT_W-1:0], mac_out.ctx.trk};
+  assign refuse_read  = optable_refuse_valid && optable_refuse.kind == OP_READ;
+  assign refuse_idx   = {optable_refuse.src[PORT_W-1:0], optable_refuse.trk};
+
+  always_comb begin
+    release_port = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (rverify_ingress_r_valid[port]) begin
+        release_port = PORT_W'(port);
+      end
+    end
+  end
+
+  assign release_idx = {release_port, rverify_ingress_r.trk};
+
+  // verdict of the last line verified for each entry
+  logic [RBUF_DEPTH-1:0] verified_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verified_q <= '0;
+    end else begin
+      if (mac_out_read) begin
+        verified_q[mac_out_idx] <= mac_out_ok;
+      end
+      if (refuse_read) begin
+        verified_q[refuse_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // disable iff samples the asynchronous reset, which is harmless in assertions
+  /* verilator lint_off SYNCASYNCNET */
+
+  // release
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rverify_ingress_r_valid));
+  a_release_entry_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_pick_entry |-> entry_ready_q[rel_pick_port][rel_pick_trk]);
+  a_release_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_pick_valid |-> ingress_rverify_order_ok[rel_pick_port][rel_pick_trk]
+    && ingress_rverify_room[rel_pick_port]);
+  a_bypass_fresh_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_pick_bypass |-> mac_out_read && mac_out_idx == {rel_pick_port, rel_pick_trk});
+  a_pick_kind_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rel_pick_entry && rel_pick_bypass));
+  a_release_has_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) (rverify_ingress_r_valid != '0) == $past(
+      rel_pick_valid
+  ));
+
+  // an entry is filled once before its release
+  a_fill_free_entry_mac :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_out_read |-> !entry_ready_q[mac_out.ctx.src[PORT_W-1:0]][mac_out.ctx.trk]);
+  a_fill_free_entry_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refuse_read |-> !entry_ready_q[optable_refuse.src[PORT_W-1:0]][optable_refuse.trk]);
+  a_fill_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_out_read && refuse_read |-> mac_out_idx != refuse_idx);
+
+  // never a clean answer without a matching tag under the current generation
+  a_okay_only_verified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rverify_ingress_r_valid != '0 && rverify_ingress_r.resp == RESP_OKAY
+    |-> verified_q[release_idx] && rverify_ingress_r.counted && !rverify_ingress_r.poison);
+
+  // faults
+  a_fault_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rverify_faultq_valid
+    |-> rverify_faultq_record.kind inside {FAULT_READ, FAULT_PWRITE, FAULT_SCRUB,
+    FAULT_DN_READ});
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,285 @@
+module smie_rverify
+  import smie_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // mac result
+    input logic          mac_out_valid,
+    // the computed and stored tags are only compared inside the mac
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_mac_out_t mac_out,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // refused reads
+    input logic      optable_refuse_valid,
+    // only the fields of the read response are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_ctx_t optable_refuse,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // release to the ingresses
+    input  logic      [NUM_PORTS-1:0][NUM_RD_TRK-1:0] ingress_rverify_order_ok,
+    input  logic      [NUM_PORTS-1:0]                 ingress_rverify_room,
+    output logic      [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
+    output smie_rsp_t                                 rverify_ingress_r,
+
+    // faults from the mac result
+    output logic                       rverify_faultq_valid,
+    output logic        [DOMAIN_W-1:0] rverify_faultq_domain,
+    output smie_fault_t                rverify_faultq_record
+);
+
+  typedef struct packed {
+    logic [RESP_W-1:0] resp;
+    logic              poison;
+    logic [SLOT_W-1:0] slot;
+    logic              counted;
+    logic              no_data;
+  } entry_meta_t;
+
+  // read result decode
+  logic                       mac_out_read_s0;
+  logic                       mac_out_ok_s0;
+  logic        [  PORT_W-1:0] mac_out_port_s0;
+  logic        [RD_TRK_W-1:0] mac_out_trk_s0;
+  entry_meta_t                mac_out_meta_s0;
+  logic                       refuse_read_s0;
+  logic        [  PORT_W-1:0] refuse_port_s0;
+  logic        [RD_TRK_W-1:0] refuse_trk_s0;
+  entry_meta_t                refuse_meta_s0;
+
+  assign mac_out_read_s0 = mac_out_valid && mac_out.ctx.kind == OP_READ;
+  assign mac_out_ok_s0   = mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
+  assign mac_out_port_s0 = mac_out.ctx.src[PORT_W-1:0];
+  assign mac_out_trk_s0  = mac_out.ctx.trk;
+
+  always_comb begin
+    mac_out_meta_s0.resp    = mac_out_ok_s0 ? RESP_OKAY : RESP_SLVERR;
+    mac_out_meta_s0.poison  = !mac_out.tag_equal || !mac_out.gen_ok;
+    mac_out_meta_s0.slot    = mac_out.ctx.slot;
+    mac_out_meta_s0.counted = 1'b1;
+    mac_out_meta_s0.no_data = 1'b0;
+  end
+
+  assign refuse_read_s0 = optable_refuse_valid && optable_refuse.kind == OP_READ;
+  assign refuse_port_s0 = optable_refuse.src[PORT_W-1:0];
+  assign refuse_trk_s0  = optable_refuse.trk;
+
+  always_comb begin
+    refuse_meta_s0.resp    = RESP_SLVERR;
+    refuse_meta_s0.poison  = 1'b0;
+    refuse_meta_s0.slot    = optable_refuse.slot;
+    refuse_meta_s0.counted = 1'b0;
+    refuse_meta_s0.no_data = 1'b1;
+  end
+
+  // entry state
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_ready_q;
+  entry_meta_t [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_meta_q;
+
+  // release candidates, buffered entries per port and the fresh line
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_eligible;
+  logic        [NUM_PORTS-1:0]                 rel_port_has_entry;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_entry_trk;
+  logic        [NUM_PORTS-1:0]                 rel_port_bypass;
+  logic        [NUM_PORTS-1:0]                 rel_port_eligible;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      rel_entry_eligible[port] = entry_ready_q[port] & ingress_rverify_order_ok[port]
+          & {NUM_RD_TRK{ingress_rverify_room[port]}};
+      rel_port_has_entry[port] = |rel_entry_eligible[port];
+      rel_port_bypass[port] = mac_out_read_s0 && mac_out_port_s0 == PORT_W'(port)
+          && ingress_rverify_order_ok[port][mac_out_trk_s0] && ingress_rverify_room[port];
+      rel_port_eligible[port] = rel_port_has_entry[port] || rel_port_bypass[port];
+    end
+  end
+
+  // lowest eligible tracker of each port
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      rel_port_entry_trk[port] = '0;
+      for (int trk = NUM_RD_TRK - 1; trk >= 0; trk--) begin
+        if (rel_entry_eligible[port][trk]) begin
+          rel_port_entry_trk[port] = RD_TRK_W'(trk);
+        end
+      end
+    end
+  end
+
+  // round robin over ports
+  logic        [  PORT_W-1:0] rel_last_port_q;
+  logic                       rel_pick_valid;
+  logic        [  PORT_W-1:0] rel_pick_port;
+  logic                       rel_pick_bypass;
+  logic                       rel_pick_entry;
+  logic        [RD_TRK_W-1:0] rel_pick_trk;
+  entry_meta_t                rel_pick_meta;
+
+  always_comb begin
+    rel_pick_valid = 1'b0;
+    rel_pick_port  = rel_last_port_q;
+    for (int unsigned offset = 1; offset <= NUM_PORTS; offset++) begin
+      if (!rel_pick_valid && rel_port_eligible[PORT_W'(rel_last_port_q+offset)]) begin
+        rel_pick_valid = 1'b1;
+        rel_pick_port  = PORT_W'(rel_last_port_q + offset);
+      end
+    end
+  end
+
+  // a buffered entry of the picked port goes ahead of the fresh line
+  assign rel_pick_entry = rel_pick_valid && rel_port_has_entry[rel_pick_port];
+  assign rel_pick_bypass = rel_pick_valid && !rel_port_has_entry[rel_pick_port];
+  assign rel_pick_trk = rel_pick_entry ? rel_port_entry_trk[rel_pick_port] : mac_out_trk_s0;
+  assign rel_pick_meta = rel_pick_bypass
+      ? mac_out_meta_s0
+      : entry_meta_q[rel_pick_port][rel_pick_trk];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_last_port_q <= '0;
+    end else if (rel_pick_valid) begin
+      rel_last_port_q <= rel_pick_port;
+    end
+  end
+
+  // entry flags
+  logic mac_out_store_s0;
+
+  assign mac_out_store_s0 = mac_out_read_s0 && !rel_pick_bypass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_ready_q <= '0;
+    end else begin
+      if (rel_pick_entry) begin
+        entry_ready_q[rel_pick_port][rel_pick_trk] <= 1'b0;
+      end
+      if (mac_out_store_s0) begin
+        entry_ready_q[mac_out_port_s0][mac_out_trk_s0] <= 1'b1;
+      end
+      if (refuse_read_s0) begin
+        entry_ready_q[refuse_port_s0][refuse_trk_s0] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_meta_q <= '0;
+    end else begin
+      if (mac_out_store_s0) begin
+        entry_meta_q[mac_out_port_s0][mac_out_trk_s0] <= mac_out_meta_s0;
+      end
+      if (refuse_read_s0) begin
+        entry_meta_q[refuse_port_s0][refuse_trk_s0] <= refuse_meta_s0;
+      end
+    end
+  end
+
+  // response buffer
+  logic [DATA_W-1:0] rbuf_rd_data_s1;
+
+  smie_ram_1r1w #(
+      .DEPTH(RBUF_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_rbuf (
+      .clk    (clk),
+      .wr_en  (mac_out_store_s0),
+      .wr_addr({mac_out_port_s0, mac_out_trk_s0}),
+      .wr_data(mac_out.data),
+      .rd_en  (rel_pick_entry),
+      .rd_addr({rel_pick_port, rel_pick_trk}),
+      .rd_data(rbuf_rd_data_s1)
+  );
+
+  // output register, the buffer read data stands in for it on a buffered release
+  logic                       rel_bypass_s1_q;
+  logic        [RD_TRK_W-1:0] rel_trk_s1_q;
+  entry_meta_t                rel_meta_s1_q;
+  logic        [  DATA_W-1:0] rel_bypass_data_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rverify_ingress_r_valid <= '0;
+      rel_bypass_s1_q         <= 1'b0;
+      rel_trk_s1_q            <= '0;
+      rel_meta_s1_q           <= '0;
+    end else begin
+      rverify_ingress_r_valid <= '0;
+      if (rel_pick_valid) begin
+        rverify_ingress_r_valid[rel_pick_port] <= 1'b1;
+        rel_bypass_s1_q <= rel_pick_bypass;
+        rel_trk_s1_q <= rel_pick_trk;
+        rel_meta_s1_q <= rel_pick_meta;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel_pick_bypass) begin
+      rel_bypass_data_s1_q <= mac_out.data;
+    end
+  end
+
+  always_comb begin
+    rverify_ingress_r.trk     = rel_trk_s1_q;
+    rverify_ingress_r.resp    = rel_meta_s1_q.resp;
+    rverify_ingress_r.poison  = rel_meta_s1_q.poison;
+    rverify_ingress_r.slot    = rel_meta_s1_q.slot;
+    rverify_ingress_r.counted = rel_meta_s1_q.counted;
+    if (rel_bypass_s1_q) begin
+      rverify_ingress_r.data = rel_bypass_data_s1_q;
+    end else if (rel_meta_s1_q.no_data) begin
+      rverify_ingress_r.data = '0;
+    end else begin
+      rverify_ingress_r.data = rbuf_rd_data_s1;
+    end
+  end
+
+  // fault filing
+  logic             fault_read_type_s0;
+  logic             fault_mismatch_s0;
+  logic             fault_valid_s0;
+  smie_fault_kind_e fault_kind_s0;
+
+  assign fault_read_type_s0 = op_is_read_type(
+      mac_out.ctx.kind
+  ) && !(mac_out.ctx.kind == OP_PWRITE && mac_out.merged);
+  assign fault_mismatch_s0 = !mac_out.tag_equal || !mac_out.gen_ok;
+
+  always_comb begin
+    fault_kind_s0 = FAULT_NONE;
+    if (fault_read_type_s0 && mac_out.dn_err) begin
+      fault_kind_s0 = FAULT_DN_READ;
+    end else if (fault_mismatch_s0) begin
+      case (mac_out.ctx.kind)
+        OP_READ:   fault_kind_s0 = FAULT_READ;
+        OP_PWRITE: fault_kind_s0 = mac_out.merged ? FAULT_NONE : FAULT_PWRITE;
+        OP_SCRUB:  fault_kind_s0 = FAULT_SCRUB;
+        default:   fault_kind_s0 = FAULT_NONE;
+      endcase
+    end
+  end
+
+  assign fault_valid_s0 = mac_out_valid && fault_kind_s0 != FAULT_NONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rverify_faultq_valid  <= 1'b0;
+      rverify_faultq_domain <= '0;
+      rverify_faultq_record <= '0;
+    end else begin
+      rverify_faultq_valid <= fault_valid_s0;
+      if (fault_valid_s0) begin
+        rverify_faultq_domain          <= mac_out.ctx.domain;
+        rverify_faultq_record.kind     <= fault_kind_s0;
+        rverify_faultq_record.syndrome <= (fault_kind_s0 == FAULT_DN_READ) ? '0 : mac_out.syndrome;
+        rverify_faultq_record.slot     <= mac_out.ctx.slot;
+        rverify_faultq_record.line     <= mac_out.ctx.line;
+      end
+    end
+  end
+
+endmodule
