@@ -8,6 +8,7 @@ KEYSTORE_SEED ?= 1
 KEYSTORE_RTL := \
   rtl/smie_pkg.sv \
   rtl/smie_regs_pkg.sv \
+  rtl/smie_fifo.sv \
   rtl/smie_ram_1p.sv \
   rtl/smie_keystore_keyuse.sv \
   rtl/smie_keystore.sv \

@@ -23,11 +23,12 @@ module smie_regs
     output logic                  pslverr,
 
     // key store commands
-    output logic            regs_keystore_cmd_valid,
-    output smie_ks_cmd_t    regs_keystore_cmd,
-    input  logic            keystore_regs_cmd_ready,
-    input  logic            keystore_regs_done_valid,
-    input  smie_ks_status_e keystore_regs_done_status,
+    output logic                           regs_keystore_cmd_valid,
+    output smie_ks_cmd_t                   regs_keystore_cmd,
+    input  logic                           keystore_regs_cmd_ready,
+    input  logic                           keystore_regs_done_valid,
+    input  smie_ks_status_e                keystore_regs_done_status,
+    input  logic            [DOMAIN_W-1:0] keystore_regs_done_page,
 
     // slot table, for owner checks and status
     input logic [NUM_SLOTS-1:0]               keystore_regs_slot_bound,
@@ -124,9 +125,8 @@ module smie_regs
   smie_regs_cmd_e                                                       cmd_write_opcode;
   logic                                                                 cmd_write_ks;
 
-  // key store engine
-  logic                                                                 ks_active_q;
-  logic               [    DOMAIN_W-1:0]                                ks_page_q;
+  // key store commands, at most one in progress per page
+  logic               [   NUM_PAGES-1:0]                                ks_active_q;
   logic                                                                 ks_issue;
   logic               [    DOMAIN_W-1:0]                                ks_issue_page;
   logic               [    DOMAIN_W-1:0]                                ks_rr_q;
@@ -385,7 +385,7 @@ module smie_regs
           code_q[p]          <= STATUS_BUSY;
           ks_pending_q[p]    <= cmd_write_ks;
           local_pending_q[p] <= !cmd_write_ks;
-        end else if (ks_done && (ks_page_q == DOMAIN_W'(p))) begin
+        end else if (ks_done && ks_active_q[p] && (keystore_regs_done_page == DOMAIN_W'(p))) begin
           busy_q[p] <= 1'b0;
           code_q[p] <= ks_done_code;
         end else if (local_done && (local_page_q == DOMAIN_W'(p))) begin
@@ -439,10 +439,10 @@ module smie_regs
 
   assign irq           = irq_q;
 
-  // key store engine, one command at a time
-  assign ks_issue      = !ks_active_q && (ks_pending_q != '0);
+  // key store commands, handed over one per cycle as the pages issue them
+  assign ks_issue      = (ks_pending_q != '0) && (!ks_cmd_valid_q || keystore_regs_cmd_ready);
   assign ks_issue_page = rr_pick(ks_pending_q, ks_rr_q);
-  assign ks_done       = ks_active_q && keystore_regs_done_valid;
+  assign ks_done       = keystore_regs_done_valid;
   assign ks_done_code  = ks_status_code(keystore_regs_done_status);
 
   always_comb begin
@@ -464,27 +464,30 @@ module smie_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ks_active_q    <= 1'b0;
-      ks_page_q      <= '0;
       ks_rr_q        <= '0;
       ks_cmd_valid_q <= 1'b0;
       ks_cmd_q       <= '0;
     end else begin
       if (ks_issue) begin
-        ks_active_q    <= 1'b1;
-        ks_page_q      <= ks_issue_page;
         ks_rr_q        <= ks_issue_page + DOMAIN_W'(1);
         ks_cmd_valid_q <= 1'b1;
         ks_cmd_q       <= ks_issue_cmd;
-      end else begin
-        if (ks_done) begin
-          ks_active_q <= 1'b0;
-        end
-        if (ks_cmd_valid_q && keystore_regs_cmd_ready) begin
-          ks_cmd_valid_q <= 1'b0;
-          ks_cmd_q.k1    <= '0;
-          ks_cmd_q.k2    <= '0;
-        end
+      end else if (ks_cmd_valid_q && keystore_regs_cmd_ready) begin
+        ks_cmd_valid_q <= 1'b0;
+        ks_cmd_q.k1    <= '0;
+        ks_cmd_q.k2    <= '0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PAGES; p++) begin : g_ks_active
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ks_active_q[p] <= 1'b0;
+      end else if (ks_issue && (ks_issue_page == DOMAIN_W'(p))) begin
+        ks_active_q[p] <= 1'b1;
+      end else if (ks_done && (keystore_regs_done_page == DOMAIN_W'(p))) begin
+        ks_active_q[p] <= 1'b0;
       end
     end
   end

@@ -6,43 +6,63 @@ module smie_keystore_chk
     parameter int unsigned KEYUSE_W   = 10,
     parameter int unsigned NUM_COPIES = 3
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        keystore_top_ready,
-    input logic                                        regs_keystore_cmd_valid,
-    input smie_ks_cmd_t                                regs_keystore_cmd,
-    input logic                                        keystore_regs_cmd_ready,
-    input logic                                        keystore_regs_done_valid,
-    input logic         [ NUM_SLOTS-1:0]               keystore_slot_bound,
-    input logic         [ NUM_SLOTS-1:0]               keystore_slot_usable,
-    input logic         [ NUM_SLOTS-1:0]               keystore_slot_hold,
-    input logic         [ NUM_SLOTS-1:0]               keystore_slot_closing,
-    input logic                                        keystore_tweak_block,
-    input logic                                        keystore_mac_block,
-    input logic         [ NUM_SLOTS-1:0][KEYUSE_W-1:0] keyuse_count,
-    input logic         [           2:0]               state_q,
-    // only the opcode and slot of the running command are checked
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         keystore_top_ready,
+    input logic                                         regs_keystore_cmd_valid,
+    // only the page of a command is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input smie_ks_cmd_t                                cmd_q,
+    input smie_ks_cmd_t                                 regs_keystore_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                        write_fire,
-    input logic                                        write_block_q,
-    input logic                                        write_zeroize_q,
-    input logic         [    SLOT_W-1:0]               write_slot_q,
-    input logic         [NUM_COPIES-1:0]               copy_present,
-    input logic         [NUM_COPIES-1:0]               reader_rd_en,
-    input logic         [NUM_COPIES-1:0]               reader_rd_en_q
+    input logic                                         keystore_regs_cmd_ready,
+    input logic                                         keystore_regs_done_valid,
+    input logic         [   DOMAIN_W-1:0]               keystore_regs_done_page,
+    input logic         [  NUM_SLOTS-1:0]               keystore_slot_bound,
+    input logic         [  NUM_SLOTS-1:0]               keystore_slot_usable,
+    input logic         [  NUM_SLOTS-1:0]               keystore_slot_hold,
+    input logic         [  NUM_SLOTS-1:0]               keystore_slot_closing,
+    input logic                                         keystore_tweak_block,
+    input logic                                         keystore_mac_block,
+    input logic         [  NUM_SLOTS-1:0][KEYUSE_W-1:0] keyuse_count,
+    input logic         [NUM_DOMAINS-1:0][         2:0] page_state_q,
+    input smie_ks_op_e  [NUM_DOMAINS-1:0]               page_op_q,
+    input logic         [NUM_DOMAINS-1:0][  SLOT_W-1:0] page_slot_q,
+    input logic                                         drain_push,
+    input logic                                         write_queue_ready,
+    input logic                                         write_start,
+    input logic         [   DOMAIN_W-1:0]               write_queue_page,
+    input logic                                         write_fire,
+    input logic                                         write_block_q,
+    input logic                                         write_zeroize_q,
+    input logic                                         write_keyload_q,
+    input logic         [   DOMAIN_W-1:0]               write_page_q,
+    input logic         [     SLOT_W-1:0]               write_slot_q,
+    input logic         [ NUM_COPIES-1:0]               copy_present,
+    input logic         [ NUM_COPIES-1:0]               reader_rd_en,
+    input logic         [ NUM_COPIES-1:0]               reader_rd_en_q,
+    input logic                                         live_free,
+    input logic         [   DOMAIN_W-1:0]               live_page_q,
+    input logic         [     SLOT_W-1:0]               live_slot_q
 );
 
-  // state_q values of smie_keystore
-  localparam logic [2:0] ST_IDLE = 3'd1;
-  localparam logic [2:0] ST_DRAIN = 3'd3;
-  localparam logic [2:0] ST_WRITE = 3'd4;
+  // page_state_q values of smie_keystore
+  localparam logic [2:0] PAGE_IDLE = 3'd0;
+  localparam logic [2:0] PAGE_DRAIN = 3'd2;
+  localparam logic [2:0] PAGE_QUEUED = 3'd3;
+  localparam logic [2:0] PAGE_LIVE = 3'd4;
+  localparam logic [2:0] PAGE_DONE = 3'd5;
 
-  logic keyload_waiting;
+  // pages with a load or release past its check
+  logic [NUM_DOMAINS-1:0] page_loading;
+  logic [NUM_DOMAINS-1:0] page_releasing;
 
-  assign keyload_waiting = ((state_q == ST_DRAIN) || (state_q == ST_WRITE))
-      && (cmd_q.op == KS_CMD_KEYLOAD);
+  for (genvar p = 0; p < NUM_DOMAINS; p++) begin : g_page_kind
+    assign page_loading[p] = (page_op_q[p] == KS_CMD_KEYLOAD)
+        && ((page_state_q[p] == PAGE_DRAIN) || (page_state_q[p] == PAGE_QUEUED));
+    assign page_releasing[p] = (page_op_q[p] == KS_CMD_RELEASE)
+        && ((page_state_q[p] == PAGE_DRAIN) || (page_state_q[p] == PAGE_QUEUED)
+            || (page_state_q[p] == PAGE_LIVE));
+  end
 
   // key use counters move by at most one up per cycle, so a wrap below zero shows as a jump
   logic [NUM_SLOTS-1:0][KEYUSE_W-1:0] keyuse_prev_q;
@@ -56,6 +76,18 @@ module smie_keystore_chk
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic slot_loading;
+    logic slot_releasing;
+
+    always_comb begin
+      slot_loading   = 1'b0;
+      slot_releasing = 1'b0;
+      for (int p = 0; p < NUM_DOMAINS; p++) begin
+        slot_loading |= page_loading[p] && (page_slot_q[p] == SLOT_W'(s));
+        slot_releasing |= page_releasing[p] && (page_slot_q[p] == SLOT_W'(s));
+      end
+    end
+
     a_keyuse_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
       (KEYUSE_W + 1)'(keyuse_count[s]) <= (KEYUSE_W + 1)'(keyuse_prev_q[s]) + 1'b1);
@@ -65,11 +97,40 @@ module smie_keystore_chk
       keystore_slot_usable[s] |-> keystore_slot_bound[s] && !keystore_slot_closing[s]);
 
     a_hold_only_on_keyload :
+    assert property (@(posedge clk) disable iff (!rst_n) keystore_slot_hold[s] == slot_loading);
+
+    a_closing_only_on_release :
     assert property (@(posedge clk) disable iff (!rst_n)
-      keystore_slot_hold[s] |-> keyload_waiting && (cmd_q.slot == SLOT_W'(s)));
+      keystore_slot_closing[s] == slot_releasing);
+
+    a_one_command_per_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) !(slot_loading && slot_releasing));
   end
 
-  // key ram writes
+  // pages in progress name different slots
+  for (genvar p = 0; p < NUM_DOMAINS; p++) begin : g_page
+    for (genvar q = p + 1; q < NUM_DOMAINS; q++) begin : g_other
+      a_slots_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (page_loading[p] || page_releasing[p]) && (page_loading[q] || page_releasing[q])
+        |-> page_slot_q[p] != page_slot_q[q]);
+    end
+  end
+
+  // drain order and key ram writes
+  a_write_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_push |-> write_queue_ready);
+
+  a_write_start_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_start |-> page_state_q[write_queue_page] == PAGE_QUEUED);
+
+  a_write_page_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_fire && !write_zeroize_q
+    |-> (page_state_q[write_page_q] == PAGE_QUEUED) && (page_slot_q[write_page_q] == write_slot_q)
+        && (write_keyload_q == (page_op_q[write_page_q] == KS_CMD_KEYLOAD)));
+
   a_write_no_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_fire |-> !(|(copy_present & (reader_rd_en | reader_rd_en_q))));
@@ -84,7 +145,16 @@ module smie_keystore_chk
 
   a_keyload_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    keyload_waiting |-> keystore_slot_hold[cmd_q.slot]);
+    write_fire && !write_zeroize_q && write_keyload_q |-> keystore_slot_hold[write_slot_q]);
+
+  a_release_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_fire && !write_zeroize_q && !write_keyload_q |-> keystore_slot_closing[write_slot_q]);
+
+  a_free_after_zeroize :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_free |-> (page_state_q[live_page_q] == PAGE_LIVE)
+        && (page_slot_q[live_page_q] == live_slot_q) && (keyuse_count[live_slot_q] == '0));
 
   // command handshake
   a_cmd_stable :
@@ -94,12 +164,28 @@ module smie_keystore_chk
       regs_keystore_cmd
   ));
 
-  a_done_not_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) keystore_regs_done_valid |-> $past(
-      state_q
-  ) != ST_IDLE);
+  a_cmd_page_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_keystore_cmd_valid && keystore_regs_cmd_ready
+    |-> page_state_q[regs_keystore_cmd.page] == PAGE_IDLE);
 
-  a_ready_only_idle :
+  logic [NUM_DOMAINS-1:0] page_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_done_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_DOMAINS; p++) begin
+        page_done_q[p] <= (page_state_q[p] == PAGE_DONE);
+      end
+    end
+  end
+
+  a_done_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    keystore_regs_done_valid |-> page_done_q[keystore_regs_done_page]);
+
+  a_ready_only_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     keystore_regs_cmd_ready |-> keystore_top_ready);
 

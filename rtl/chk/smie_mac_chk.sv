@@ -74,39 +74,39 @@ module smie_mac_chk
 
   // input handshakes
   mac_one_line_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $onehot0(
       {take_merge, take_rline, take_wtag}
   ));
 
   mac_block_no_ready_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       keystore_mac_block |-> !(mac_wpath_merge_ready | mac_dnport_rline_ready | mac_wpath_wtag_ready));
 
   mac_rline_priority_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mac_dnport_rline_ready |-> !wpath_mac_merge_valid);
 
   mac_wtag_priority_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mac_wpath_wtag_ready |-> !(wpath_mac_merge_valid | dnport_mac_rline_valid));
 
   mac_read_on_take_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       (mac_keystore_rd_en == take_any) && (mac_tweak_rd_en == take_any));
 
   // every line leaves once, after the fixed latency
   mac_out_latency_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mac_out_valid == take_history_q[LATENCY-1]);
 
   mac_out_op_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mac_out_valid |-> mac_out_op == op_history_q[LATENCY-1]);
 
   // a read released after a key reload would be checked under the wrong key
   if (CHECK_GEN) begin : g_gen
     mac_read_gen_ok_a :
-    assert property (@(posedge clk) disable iff (!checks_on_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
         mac_out_valid && mac_out_kind == OP_READ |-> mac_out_gen_ok);
   end
 

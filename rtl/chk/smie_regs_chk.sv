@@ -17,6 +17,7 @@ module smie_regs_chk
     input smie_ks_cmd_t                                                  regs_keystore_cmd,
     input logic                                                          keystore_regs_cmd_ready,
     input logic                                                          keystore_regs_done_valid,
+    input logic         [   DOMAIN_W-1:0]                                keystore_regs_done_page,
     input logic         [   NUM_SRCS-1:0][ WEIGHT_W-1:0]                 regs_arb_src_weight,
     input logic                                                          regs_faultq_pop_valid,
     input logic         [   DOMAIN_W-1:0]                                regs_faultq_pop_domain,
@@ -27,8 +28,7 @@ module smie_regs_chk
     input logic         [  NUM_PAGES-1:0]                                busy_q,
     input logic         [  NUM_PAGES-1:0]                                ks_pending_q,
     input logic         [  NUM_PAGES-1:0]                                local_pending_q,
-    input logic                                                          ks_active_q,
-    input logic         [   DOMAIN_W-1:0]                                ks_page_q,
+    input logic         [  NUM_PAGES-1:0]                                ks_active_q,
     input logic                                                          local_active_q,
     input logic         [   DOMAIN_W-1:0]                                local_page_q,
     input logic                                                          ks_issue,
@@ -45,7 +45,7 @@ module smie_regs_chk
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
-  // key store command handshake, one command at a time
+  // key store command handshake, at most one command in progress per page
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_keystore_cmd_valid && !keystore_regs_cmd_ready
@@ -54,11 +54,17 @@ module smie_regs_chk
   ));
 
   a_cmd_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_keystore_cmd_valid |-> ks_active_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_keystore_cmd_valid |-> ks_active_q[regs_keystore_cmd.page]);
 
   a_done_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-    keystore_regs_done_valid |-> ks_active_q && !regs_keystore_cmd_valid);
+    keystore_regs_done_valid
+    |-> ks_active_q[keystore_regs_done_page]
+        && !(regs_keystore_cmd_valid && (regs_keystore_cmd.page == keystore_regs_done_page)));
+
+  a_issue_idle_page :
+  assert property (@(posedge clk) disable iff (!rst_n) ks_issue |-> !ks_active_q[ks_issue_page]);
 
   a_staging_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) ks_issue |=> (key1_q[$past(
@@ -72,12 +78,12 @@ module smie_regs_chk
     a_busy_tracked :
     assert property (@(posedge clk) disable iff (!rst_n)
       busy_q[p] |-> ks_pending_q[p] || local_pending_q[p]
-          || (ks_active_q && (ks_page_q == DOMAIN_W'(p)))
+          || ks_active_q[p]
           || (local_active_q && (local_page_q == DOMAIN_W'(p))));
 
     a_pending_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ks_pending_q[p] || local_pending_q[p] |-> busy_q[p]);
+      ks_pending_q[p] || local_pending_q[p] || ks_active_q[p] |-> busy_q[p]);
 
     a_irq_level :
     assert property (@(posedge clk) disable iff (!rst_n) irq[p] == $past(

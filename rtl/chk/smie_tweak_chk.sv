@@ -42,31 +42,31 @@ module smie_tweak_chk
 
   // key read in the grant cycle
   tweak_key_read_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       tweak_keystore_rd_en == optable_tweak_grant_valid);
 
   tweak_key_slot_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       tweak_keystore_rd_en |-> tweak_keystore_rd_slot == optable_tweak_grant.slot);
 
   // every grant leaves once, on the output of its type
   tweak_one_output_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       !(tweak_dnport_ar_valid && tweak_wpath_wtag_valid));
 
   tweak_out_latency_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       (tweak_dnport_ar_valid | tweak_wpath_wtag_valid) == grant_history_q[LATENCY-1]);
 
   tweak_ar_ctx_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       tweak_dnport_ar_valid |-> tweak_dnport_ar == ctx_history_q[LATENCY-1]
       && op_is_read_type(
       tweak_dnport_ar.kind
   ));
 
   tweak_wtag_ctx_a :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       tweak_wpath_wtag_valid |-> tweak_wpath_wtag == ctx_history_q[LATENCY-1]
       && !op_is_read_type(
       tweak_wpath_wtag.kind

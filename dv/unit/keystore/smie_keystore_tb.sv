@@ -17,6 +17,7 @@ module smie_keystore_tb #(
   logic                                             cmd_ready;
   logic                                             done_valid;
   smie_ks_status_e                                  done_status;
+  logic            [  DOMAIN_W-1:0]                 done_page;
   logic            [ NUM_SLOTS-1:0]                 slot_bound;
   logic            [ NUM_SLOTS-1:0]                 slot_usable;
   logic            [ NUM_SLOTS-1:0]                 slot_hold;
@@ -51,6 +52,7 @@ module smie_keystore_tb #(
       .keystore_regs_cmd_ready     (cmd_ready),
       .keystore_regs_done_valid    (done_valid),
       .keystore_regs_done_status   (done_status),
+      .keystore_regs_done_page     (done_page),
       .keystore_slot_bound         (slot_bound),
       .keystore_slot_usable        (slot_usable),
       .keystore_slot_hold          (slot_hold),
@@ -102,6 +104,7 @@ module smie_keystore_tb #(
     bit                  bound;
     bit                  key_valid;
     bit                  closing;
+    bit                  hold;
     bit [DOMAIN_W-1:0]   domain;
     bit [GEN_W-1:0]      gen;
     bit [WEIGHT_W-1:0]   weight;
@@ -155,15 +158,27 @@ module smie_keystore_tb #(
   end
 
   // read data against the model, written keys become visible when block falls
+  // With several key writes pending, the one written is not known until its command
+  // completes, so until then a read of either pending slot may return the old or new key.
   bit [NUM_COPIES-1:0] block_q;
-  int                  pending_op = -1;
-  int                  pending_slot;
-  bit [KEY_PAIR_W-1:0] pending_key;
+  bit [KEY_PAIR_W-1:0] pending_keys[int];
+
+  function automatic void expect_write(int slot, bit [KEY_PAIR_W-1:0] key);
+    pending_keys[slot] = key;
+  endfunction
+
+  function automatic void written(int slot);
+    if (pending_keys.exists(slot)) begin
+      model[slot].key = pending_keys[slot];
+      pending_keys.delete(slot);
+    end
+  endfunction
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_COPIES; c++) begin
       if (check_pending[c]) begin
-        check(rd_key[c] == model[read_slot[c]].key, $sformatf(
+        check((rd_key[c] == model[read_slot[c]].key) || (pending_keys.exists(read_slot[c]
+              ) && (rd_key[c] == pending_keys[read_slot[c]])), $sformatf(
               "copy %0d slot %0d read %h, model %h",
               c,
               read_slot[c],
@@ -175,8 +190,10 @@ module smie_keystore_tb #(
       check_pending[c] = rd_en[c];
       read_slot[c]    = rd_slot[c];
     end
-    if (keystore_top_ready && block_q[0] && !block[0] && (pending_op >= 0)) begin
-      model[pending_slot].key = pending_key;
+    if (keystore_top_ready && block_q[0] && !block[0] && (pending_keys.num() == 1)) begin
+      int slot;
+      void'(pending_keys.first(slot));
+      written(slot);
     end
     block_q = block;
   end
@@ -279,6 +296,8 @@ module smie_keystore_tb #(
     cmd.max_wr = CAP_W'(max_wr);
     cmd.k1     = k1;
     cmd.k2     = k2;
+    check(!page_busy[page], $sformatf("page %0d issues with no command in progress", page));
+    page_busy[page] = 1'b1;
     @(posedge clk);
     while (!cmd_ready) @(posedge clk);
     @(negedge clk);
@@ -286,16 +305,43 @@ module smie_keystore_tb #(
     cmd       = '0;
   endtask
 
-  task automatic wait_done(output smie_ks_status_e status, output longint unsigned at);
+  // done reports by page
+  typedef struct {
+    smie_ks_status_e status;
+    longint unsigned at;
+  } done_t;
+
+  done_t done_log [NUM_DOMAINS][$];
+  bit    page_busy[NUM_DOMAINS];
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid) begin
+      check(page_busy[done_page], $sformatf("done for page %0d with a command", done_page));
+      page_busy[done_page] = 1'b0;
+      done_log[done_page].push_back('{done_status, cycle});
+    end
+  end
+
+  function automatic bit is_done(int page);
+    return done_log[page].size() != 0;
+  endfunction
+
+  task automatic wait_done(int page, output smie_ks_status_e status, output longint unsigned at);
     int unsigned waited = 0;
-    while (!done_valid && (waited < TIMEOUT_CYCLES)) begin
+    while (!is_done(
+        page
+    ) && (waited < TIMEOUT_CYCLES)) begin
       step();
       waited++;
     end
-    status = done_status;
+    check(is_done(page), $sformatf("command of page %0d completes", page));
+    status = KS_ST_BAD_ARG;
     at     = cycle;
-    check(done_valid, "command completes");
-    step();
+    if (is_done(page)) begin
+      done_t done = done_log[page].pop_front();
+      status = done.status;
+      at     = done.at;
+    end
   endtask
 
   // expected status from the model
@@ -312,10 +358,12 @@ module smie_keystore_tb #(
       KS_CMD_RELEASE: begin
         if (!model[slot].bound) return (page == 0) ? KS_ST_NOT_BOUND : KS_ST_NOT_OWNER;
         if ((page != 0) && (model[slot].domain != page)) return KS_ST_NOT_OWNER;
+        if (model[slot].closing || model[slot].hold) return KS_ST_BUSY;
         return KS_ST_OK;
       end
       default: begin
         if (!model[slot].bound || (model[slot].domain != page)) return KS_ST_NOT_OWNER;
+        if (model[slot].closing || model[slot].hold) return KS_ST_BUSY;
         return KS_ST_OK;
       end
     endcase
@@ -326,6 +374,8 @@ module smie_keystore_tb #(
     check(slot_usable[slot] == (model[slot].bound && model[slot].key_valid && !model[slot].closing),
           $sformatf("%s: slot %0d usable", what, slot));
     check(slot_gen[slot] == model[slot].gen, $sformatf("%s: slot %0d gen", what, slot));
+    check((slot_hold[slot] == model[slot].hold) && (slot_closing[slot] == model[slot].closing),
+          $sformatf("%s: slot %0d hold and closing", what, slot));
     if (model[slot].bound) begin
       check(slot_domain[slot] == model[slot].domain, $sformatf("%s: slot %0d domain", what, slot));
       check(
@@ -354,7 +404,7 @@ module smie_keystore_tb #(
     longint unsigned at;
     expected = model_status(KS_CMD_BIND, page, slot, domain, weight, max_rd, max_wr);
     issue(KS_CMD_BIND, page, slot, domain, weight, max_rd, max_wr);
-    wait_done(status, at);
+    wait_done(page, status, at);
     check(status == expected, $sformatf(
           "bind slot %0d page %0d: status %s, model %s", slot, page, status.name(), expected.name()
           ));
@@ -377,14 +427,10 @@ module smie_keystore_tb #(
     smie_ks_status_e status;
     smie_ks_status_e expected;
     expected = model_status(KS_CMD_KEYLOAD, page, slot, 0, 1, 1, 1);
-    if (expected == KS_ST_OK) begin
-      pending_op   = 1;
-      pending_slot = slot;
-      pending_key  = {k2, k1};
-    end
+    if (expected == KS_ST_OK) expect_write(slot, {k2, k1});
     issue(KS_CMD_KEYLOAD, page, slot, 0, 1, 1, 1, k1, k2);
-    wait_done(status, at);
-    pending_op = -1;
+    wait_done(page, status, at);
+    written(slot);
     check(
         status == expected, $sformatf(
         "keyload slot %0d page %0d: status %s, model %s", slot, page, status.name(), expected.name()
@@ -498,9 +544,7 @@ module smie_keystore_tb #(
     pick(5);
     check_counts("before the load");
 
-    pending_op   = 1;
-    pending_slot = 5;
-    pending_key  = {k2, k1};
+    expect_write(5, {k2, k1});
     issue(KS_CMD_KEYLOAD, 3, 5, 0, 1, 1, 1, k1, k2);
     issued = cycle;
     step();
@@ -540,8 +584,8 @@ module smie_keystore_tb #(
     step(10);
     check(!done_valid, "no completion with one read left");
     rdone(5, 3);
-    wait_done(status, at);
-    pending_op = -1;
+    wait_done(3, status, at);
+    written(5);
     check(status == KS_ST_OK, $sformatf("in-flight load status %s", status.name()));
     check(at > last_dec_cycle[5], "load completes after the last key use");
     check(!slot_hold[5], "hold released");
@@ -567,9 +611,7 @@ module smie_keystore_tb #(
     bit [KEY_W-1:0] k2 = random_key();
 
     check(model_keyuse[5] == 0, "slot 5 idle before the load");
-    pending_op   = 1;
-    pending_slot = 5;
-    pending_key  = {k2, k1};
+    expect_write(5, {k2, k1});
     issue(KS_CMD_KEYLOAD, 3, 5, 0, 1, 1, 1, k1, k2);
     step(1 + lag);
     pick(5);
@@ -578,8 +620,8 @@ module smie_keystore_tb #(
       step();
     end
     macout(5, OP_WRITE);
-    wait_done(status, at);
-    pending_op = -1;
+    wait_done(3, status, at);
+    written(5);
     check(status == KS_ST_OK, "pipeline pick load status");
     check(at > last_dec_cycle[5], "load completes after the late pick's use");
     model[5].gen++;
@@ -594,30 +636,28 @@ module smie_keystore_tb #(
 
     if (model[60].bound) begin
       issue(KS_CMD_RELEASE, 0, 60, 0);
-      wait_done(status, at);
+      wait_done(0, status, at);
       check(status == KS_ST_OK, $sformatf("release of slot 60 from host: %s", status.name()));
       model[60].bound = 1'b0;
     end
     issue(KS_CMD_RELEASE, 0, 60, 0);
-    wait_done(status, at);
+    wait_done(0, status, at);
     check(status == KS_ST_NOT_BOUND, $sformatf("host release of a free slot: %s", status.name()));
     issue(KS_CMD_RELEASE, 3, 60, 0);
-    wait_done(status, at);
+    wait_done(3, status, at);
     check(status == KS_ST_NOT_OWNER, $sformatf("domain release of a free slot: %s", status.name()));
     issue(KS_CMD_RELEASE, 5, 7, 0);
-    wait_done(status, at);
+    wait_done(5, status, at);
     check(status == KS_ST_NOT_OWNER, "release by another domain refused");
     check_slot(7, "refused release");
 
     for (int i = 0; i < 5; i++) pick(7);
     live_slots[7] = 1'b1;
-    pending_op    = 2;
-    pending_slot  = 7;
-    pending_key   = '0;
+    expect_write(7, '0);
     issue(KS_CMD_RELEASE, 2, 7, 0);
     step();
     check(slot_closing[7] && !slot_usable[7] && slot_bound[7], "release closes the slot");
-    check(!cmd_ready, "no other command while the release runs");
+    check(cmd_ready, "commands are taken while the release runs");
     pick(7, 1'b1);
     for (int i = 0; i < 4; i++) begin
       macout(7, OP_INIT);
@@ -630,8 +670,8 @@ module smie_keystore_tb #(
     check(!done_valid && slot_bound[7], "release waits for the op table");
     check(model[7].key == '0, "key zeroized before the op table drains");
     live_slots[7] = 1'b0;
-    wait_done(status, at);
-    pending_op = -1;
+    wait_done(2, status, at);
+    written(7);
     check(status == KS_ST_OK, $sformatf("release status %s", status.name()));
     model[7].bound     = 1'b0;
     model[7].key_valid = 1'b0;
@@ -644,6 +684,242 @@ module smie_keystore_tb #(
     check(!slot_usable[7], "rebound slot has no key");
     do_keyload(6, 7, random_key(), random_key(), at);
     check(slot_usable[7], "rebound slot usable after a load");
+  endtask
+
+  // commands of several pages at once
+
+  // a host release of the slot if another domain holds it, then a bind and a key load
+  task automatic fresh_slot(int slot, int domain);
+    smie_ks_status_e status;
+    longint unsigned at;
+    check(model_keyuse[slot] == 0, $sformatf("slot %0d has no key use", slot));
+    if (model[slot].bound && (model[slot].domain != domain)) begin
+      expect_write(slot, '0);
+      issue(KS_CMD_RELEASE, 0, slot);
+      wait_done(0, status, at);
+      written(slot);
+      check(status == KS_ST_OK, $sformatf("host release of slot %0d: %s", slot, status.name()));
+      model[slot].bound     = 1'b0;
+      model[slot].key_valid = 1'b0;
+    end
+    do_bind(0, slot, domain, 2, 8, 8);
+    do_keyload(domain, slot, random_key(), random_key(), at);
+  endtask
+
+  // start a key load or release that the model expects to pass its check
+  task automatic start_keyload(int page, int slot, bit [KEY_PAIR_W-1:0] key);
+    check(model_status(KS_CMD_KEYLOAD, page, slot, 0, 1, 1, 1) == KS_ST_OK, $sformatf(
+          "model takes the load of slot %0d", slot));
+    expect_write(slot, key);
+    model[slot].hold = 1'b1;
+    issue(KS_CMD_KEYLOAD, page, slot, 0, 1, 1, 1, key[KEY_W-1:0], key[KEY_PAIR_W-1:KEY_W]);
+  endtask
+
+  task automatic start_release(int page, int slot);
+    check(model_status(KS_CMD_RELEASE, page, slot, 0, 1, 1, 1) == KS_ST_OK, $sformatf(
+          "model takes the release of slot %0d", slot));
+    expect_write(slot, '0);
+    model[slot].closing = 1'b1;
+    issue(KS_CMD_RELEASE, page, slot);
+  endtask
+
+  task automatic finish_keyload(int page, int slot, string what, output longint unsigned at);
+    smie_ks_status_e status;
+    wait_done(page, status, at);
+    check(status == KS_ST_OK, $sformatf("%s: status %s", what, status.name()));
+    check(at > last_dec_cycle[slot], $sformatf("%s: done after the last key use", what));
+    written(slot);
+    model[slot].hold      = 1'b0;
+    model[slot].key_valid = 1'b1;
+    model[slot].gen++;
+    check_slot(slot, what);
+  endtask
+
+  task automatic finish_release(int page, int slot, string what, output longint unsigned at);
+    smie_ks_status_e status;
+    wait_done(page, status, at);
+    check(status == KS_ST_OK, $sformatf("%s: status %s", what, status.name()));
+    check(at > last_dec_cycle[slot], $sformatf("%s: done after the last key use", what));
+    written(slot);
+    model[slot].closing   = 1'b0;
+    model[slot].bound     = 1'b0;
+    model[slot].key_valid = 1'b0;
+    check_slot(slot, what);
+  endtask
+
+  // a command refused at its check, the slot unchanged
+  task automatic refused(smie_ks_op_e op, int page, int slot, smie_ks_status_e expected,
+                         string what);
+    smie_ks_status_e status;
+    longint unsigned at;
+    check(model_status(op, page, slot, model[slot].domain, 1, 1, 1) == expected, $sformatf(
+          "%s: model status", what));
+    issue(op, page, slot, model[slot].domain, 1, 1, 1, random_key(), random_key());
+    wait_done(page, status, at);
+    check(status == expected, $sformatf(
+          "%s: status %s, expected %s", what, status.name(), expected.name()));
+    check_slot(slot, what);
+  endtask
+
+  // the load of slot 50 waits for a read whose R is not taken, the load of slot 51 does not
+  task automatic test_keyload_independent();
+    longint unsigned at_a;
+    longint unsigned at_b;
+    longint unsigned at;
+    bit [KEY_PAIR_W-1:0] key_a = {random_key(), random_key()};
+    bit [KEY_PAIR_W-1:0] key_b = {random_key(), random_key()};
+    bit [KEY_PAIR_W-1:0] old_a;
+    bit [GEN_W-1:0] gen_a;
+
+    fresh_slot(50, 2);
+    fresh_slot(51, 4);
+    fresh_slot(54, 6);
+    old_a = model[50].key;
+    gen_a = model[50].gen;
+
+    pick(50);
+    pick(51);
+    pick(51);
+    start_keyload(2, 50, key_a);
+    start_keyload(4, 51, key_b);
+    step();
+    check(slot_hold[50] && slot_hold[51] && !slot_hold[54], "both loads hold their own slots");
+    check_counts("two loads waiting");
+
+    rdone(51, 1);
+    macout(51, OP_WRITE);
+    finish_keyload(4, 51, "load of slot 51 beside a stuck read", at_b);
+    check(!is_done(2) && slot_hold[50], "load of slot 50 still waits");
+
+    // other pages keep going while slot 50 waits
+    do_bind(0, 51, 4, 5, 9, 9);
+    do_bind(0, 50, 2, 3, 7, 7);
+    do_keyload(4, 51, random_key(), random_key(), at);
+    pick(54);
+    start_release(6, 54);
+    macout(54, OP_WBACK);
+    finish_release(6, 54, "release beside a stuck read", at);
+    for (int i = 0; i < 300; i++) begin
+      pick(51);
+      rdone(51, i % NUM_PORTS);
+    end
+    check(!is_done(2) && slot_hold[50], "load of slot 50 waits while its read is not answered");
+    check((slot_gen[50] == gen_a) && (model[50].key == old_a), "slot 50 keeps its old key");
+    check_slot(50, "slot 50 waiting");
+
+    rdone(50, 2);
+    finish_keyload(2, 50, "load of slot 50 after its read", at_a);
+    check(at_b < at_a, "slot 51 loaded before slot 50");
+    $display("independent loads: slot 51 done %0d, slot 50 done %0d", at_b, at_a);
+    check_counts("independent loads");
+    read_all_rows("independent loads");
+  endtask
+
+  // two releases at once, the second drains first and its slot frees while the first
+  // still has entries in the op table
+  task automatic test_release_two();
+    longint unsigned at_a;
+    longint unsigned at_b;
+
+    fresh_slot(52, 5);
+    fresh_slot(53, 6);
+    pick(52);
+    pick(52);
+    pick(53);
+    live_slots[52] = 1'b1;
+    live_slots[53] = 1'b1;
+    start_release(5, 52);
+    start_release(0, 53);
+    step();
+    check_slot(52, "two releases");
+    check_slot(53, "two releases");
+    pick(52, 1'b1);
+    pick(53, 1'b1);
+
+    macout(52, OP_WRITE);
+    macout(52, OP_SCRUB);
+    step(15);
+    check(!is_done(5) && !is_done(0), "both releases wait");
+    macout(53, OP_RAW);
+    step(15);
+    check(!is_done(0) && slot_bound[53], "release of slot 53 waits for the op table");
+    live_slots[53] = 1'b0;
+    finish_release(0, 53, "release of slot 53", at_b);
+    check(!is_done(5) && slot_bound[52] && slot_closing[52], "release of slot 52 still waits");
+    step(20);
+    check(!is_done(5), "release of slot 52 waits for the op table");
+    live_slots[52] = 1'b0;
+    finish_release(5, 52, "release of slot 52", at_a);
+    check(at_b < at_a, "slot 53 freed before slot 52");
+    check_counts("two releases");
+    read_all_rows("two releases");
+  endtask
+
+  // a load and a release of different slots at once, the release finishes first
+  task automatic test_keyload_and_release();
+    longint unsigned at_a;
+    longint unsigned at_b;
+    bit [KEY_PAIR_W-1:0] key = {random_key(), random_key()};
+
+    fresh_slot(50, 2);
+    fresh_slot(51, 4);
+    pick(50);
+    pick(51);
+    live_slots[51] = 1'b1;
+    start_keyload(2, 50, key);
+    start_release(4, 51);
+    step();
+    check_slot(50, "load beside a release");
+    check_slot(51, "release beside a load");
+
+    rdone(51, 0);
+    step(10);
+    check(!is_done(4) && !is_done(2), "release waits for the op table, load for its key use");
+    live_slots[51] = 1'b0;
+    finish_release(4, 51, "release beside a load", at_b);
+    check(!is_done(2) && slot_hold[50], "load still waits");
+    macout(50, OP_PWRITE, 1'b1, 1'b1);
+    finish_keyload(2, 50, "load beside a release", at_a);
+    check(at_b < at_a, "release done before the load");
+    check_counts("load and release");
+    read_all_rows("load and release");
+  endtask
+
+  // a slot with a load or release in progress refuses a second one with BUSY
+  task automatic test_busy_slot();
+    longint unsigned at;
+
+    fresh_slot(50, 2);
+    pick(50);
+    start_keyload(2, 50, {random_key(), random_key()});
+    step();
+    refused(KS_CMD_RELEASE, 0, 50, KS_ST_BUSY, "host release during a load");
+    refused(KS_CMD_KEYLOAD, 3, 50, KS_ST_NOT_OWNER, "load by another domain during a load");
+    do_bind(0, 50, 2, 4, 6, 6);
+    check(slot_hold[50] && !is_done(2), "bind of the same domain leaves the load waiting");
+    macout(50, OP_INIT);
+    finish_keyload(2, 50, "load with refused commands beside it", at);
+
+    pick(50);
+    pick(50);
+    start_release(0, 50);
+    step();
+    refused(KS_CMD_KEYLOAD, 2, 50, KS_ST_BUSY, "owner load during a release");
+    refused(KS_CMD_RELEASE, 2, 50, KS_ST_BUSY, "owner release during a release");
+    macout(50, OP_WRITE);
+    rdone(50, 3);
+    finish_release(0, 50, "release with refused commands beside it", at);
+
+    fresh_slot(50, 2);
+    pick(50);
+    start_release(2, 50);
+    step();
+    refused(KS_CMD_BIND, 0, 50, KS_ST_BUSY, "bind during a release");
+    refused(KS_CMD_RELEASE, 0, 50, KS_ST_BUSY, "host release during a release");
+    rdone(50, 1);
+    finish_release(2, 50, "owner release with refused commands beside it", at);
+    check_counts("busy slot");
+    read_all_rows("busy slot");
   endtask
 
   // random events against the model counts
@@ -731,6 +1007,10 @@ module smie_keystore_tb #(
     test_keyload_pipeline_pick(0);
     test_keyload_pipeline_pick(1);
     test_release();
+    test_keyload_independent();
+    test_release_two();
+    test_keyload_and_release();
+    test_busy_slot();
     test_counters();
     step(5);
 

@@ -20,6 +20,7 @@ module smie_regs_tb;
   logic                                            cmd_ready;
   logic                                            done_valid;
   smie_ks_status_e                                 done_status;
+  logic            [   DOMAIN_W-1:0]               done_page;
   logic            [  NUM_SLOTS-1:0]               slot_bound;
   logic            [  NUM_SLOTS-1:0]               slot_usable;
   logic            [  NUM_SLOTS-1:0]               slot_hold;
@@ -73,6 +74,7 @@ module smie_regs_tb;
       .keystore_regs_cmd_ready  (cmd_ready),
       .keystore_regs_done_valid (done_valid),
       .keystore_regs_done_status(done_status),
+      .keystore_regs_done_page  (done_page),
       .keystore_regs_slot_bound (slot_bound),
       .keystore_regs_slot_domain(slot_domain),
       .regs_arb_src_weight      (src_weight),
@@ -98,6 +100,7 @@ module smie_regs_tb;
       .keystore_regs_cmd_ready     (cmd_ready),
       .keystore_regs_done_valid    (done_valid),
       .keystore_regs_done_status   (done_status),
+      .keystore_regs_done_page     (done_page),
       .keystore_slot_bound         (slot_bound),
       .keystore_slot_usable        (slot_usable),
       .keystore_slot_hold          (slot_hold),
@@ -242,9 +245,13 @@ module smie_regs_tb;
   // command, then poll CMD_STATUS until BUSY falls
   task automatic command(int page, smie_regs_cmd_e opcode, smie_regs_status_e expected,
                          string what);
+    wr(page, REG_CMD, 32'(opcode));
+    poll(page, expected, what);
+  endtask
+
+  task automatic poll(int page, smie_regs_status_e expected, string what);
     logic [APB_DATA_W-1:0] status;
     int polls = 0;
-    wr(page, REG_CMD, 32'(opcode));
     do begin
       rd(page, REG_CMD_STATUS, status);
       polls++;
@@ -436,7 +443,7 @@ module smie_regs_tb;
     command(0, CMD_SLOT_RELEASE, STATUS_NOT_BOUND, "host release of a free slot");
   endtask
 
-  // a key load that waits on key use, with commands of other pages meanwhile
+  // a key load that waits on key use, with commands of other pages running beside it
   task automatic test_busy();
     logic [APB_DATA_W-1:0] data;
     logic [KEY_PAIR_W-1:0] key;
@@ -459,7 +466,7 @@ module smie_regs_tb;
     wr(2, REG_KEY1_0, 32'hDEAD_BEEF);
     expect_read(2, REG_ARG_SLOT, 32'd20, "argument write ignored while busy");
 
-    // another page runs a bind behind the load, a third pops its queue meanwhile
+    // other pages bind, load and release beside the waiting load, a third pops its queue
     wr(0, REG_ARG_SLOT, 32'd21);
     wr(0, REG_ARG_DOMAIN, 32'd2);
     wr(0, REG_ARG_WEIGHT, 32'd1);
@@ -467,8 +474,23 @@ module smie_regs_tb;
     wr(0, REG_ARG_MAX_WR, 32'd1);
     wr(0, REG_CMD, 32'(CMD_SLOT_BIND));
     command(6, CMD_FAULT_POP, STATUS_OK, "fault pop while the key store is busy");
-    expect_read(0, REG_CMD_STATUS, 32'h103, "bind waits behind the key load");
+    expect_read(0, REG_CMD_STATUS, 32'h000, "bind done beside the key load");
+    check(slot_bound[21] && (slot_domain[21] == 2), "slot 21 bound");
+    bind_slot(0, 22, 5, 1, 1, 1, STATUS_OK, "bind slot 22 to domain 5");
+    stage_key(5, {4{32'h0505_0505}}, {4{32'h5050_5050}});
+    wr(5, REG_ARG_SLOT, 32'd22);
+    command(5, CMD_KEY_LOAD, STATUS_OK, "key load of slot 22 beside the waiting load");
+    read_key(22, key);
+    check(key == {{4{32'h5050_5050}}, {4{32'h0505_0505}}}, "slot 22 key row");
+    wr(0, REG_ARG_SLOT, 32'd20);
+    command(0, CMD_SLOT_RELEASE, STATUS_BUSY, "release of a slot with a load in progress");
+    wr(5, REG_CMD, 32'(CMD_SLOT_RELEASE));
+    wr(0, REG_ARG_SLOT, 32'd21);
+    command(0, CMD_SLOT_RELEASE, STATUS_OK, "host release of slot 21");
+    poll(5, STATUS_OK, "release of slot 22 by its owner");
+    check(!slot_bound[21] && !slot_bound[22], "slots 21 and 22 free");
     expect_read(2, REG_CMD_STATUS, 32'h103, "key load still waits");
+    check(slot_hold[20] && (slot_gen[20] == 0), "slot 20 held under its old generation");
 
     // the last key use ends the drain
     @(negedge clk);
@@ -480,8 +502,7 @@ module smie_regs_tb;
     mac_valid = 1'b0;
     repeat (20) @(negedge clk);
     expect_read(2, REG_CMD_STATUS, 32'h000, "key load done");
-    expect_read(0, REG_CMD_STATUS, 32'h000, "bind done");
-    check(slot_bound[21] && (slot_domain[21] == 2), "slot 21 bound");
+    check(!slot_hold[20] && (slot_gen[20] == 1), "slot 20 loaded");
     read_key(20, key);
     check(key == {{4{32'h5A5A_0002}}, {4{32'hA5A5_0001}}}, "busy-time key write ignored");
   endtask
