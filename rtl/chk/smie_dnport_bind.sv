@@ -1,0 +1,1 @@
+bind smie_dnport smie_dnport_chk u_dnport_chk (.*);
