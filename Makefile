@@ -35,9 +35,6 @@ elab:
 test:
 	@scripts/run_tests.sh $(BUILD)
 
-model:
-	@model/run_models.sh $(BUILD)/model
-
 mutants:
 	@scripts/mutants.py run --build $(BUILD)/mutants
 

@@ -1,0 +1,742 @@
+-- scenario 1: key load under traffic
+-- scenario 2: release of slot 0 under traffic, then a rebind with a new key
+const
+  SCENARIO: 1;
+  NUM_SRCS: 2;
+  NUM_SLOTS: 2;
+  NUM_LINES: 2;
+  NUM_ENTRIES: 2;
+  SRC0_ARRIVALS: 2;
+  SRC1_ARRIVALS: 1;
+  NUM_ARRIVALS: SRC0_ARRIVALS + SRC1_ARRIVALS;
+  -- cycles the key store waits after raising hold or closing before it trusts keyuse
+  DRAIN_WAIT: 1;
+  -- merge stage 0 forwards from merge stage 1, from this cycle's completions and from this cycle's pick
+  FWD_MERGE: true;
+  FWD_CPL: true;
+  FWD_PICK: true;
+  MAX_GEN: 2;
+  MAX_EPOCH: 2;
+
+type
+  src_t: 0..NUM_SRCS - 1;
+  slot_t: 0..NUM_SLOTS - 1;
+  line_t: 0..NUM_LINES - 1;
+  entry_t: 0..NUM_ENTRIES - 1;
+  seq_t: 1..NUM_ARRIVALS;
+  seqx_t: 0..NUM_ARRIVALS;
+  count_t: 0..NUM_ARRIVALS;
+  arrivals_t: 0..SRC0_ARRIVALS;
+  gen_t: 0..MAX_GEN;
+  epoch_t: 0..MAX_EPOCH;
+  wait_t: 0..DRAIN_WAIT;
+
+  kind_t: enum { K_READ, K_WRITE, K_PWRITE };
+  phase_t: enum { PH_REQUEST, PH_COMPLETE, PH_CLOCK };
+
+  -- merged, picked (grant stage to grant output), in flight (past the grant output), done
+  op_state_t: enum { OPS_NONE, OPS_MERGED, OPS_PICKED, OPS_FLIGHT, OPS_DONE };
+
+  entry_rec: record
+    valid: boolean;
+    seq: seq_t;
+    hazard_wait: boolean;
+    hazard_ptr: entry_t;
+    tail: boolean;
+    id_wait: boolean;
+    id_ptr: entry_t;
+    id_tail: boolean;
+    next: entry_t;
+    granted: boolean;
+    refuse_mark: boolean;
+  end;
+
+  queue_rec: record
+    busy: boolean;
+    head: entry_t;
+    tail: entry_t;
+  end;
+
+  merge_rec: record
+    valid: boolean;
+    seq: seq_t;
+    entry: entry_t;
+    hazard_valid: boolean;
+    hazard_ptr: entry_t;
+    id_valid: boolean;
+    id_ptr: entry_t;
+  end;
+
+  pick_rec: record
+    valid: boolean;
+    src: src_t;
+    slot: slot_t;
+    refuse: boolean;
+  end;
+
+  grant_rec: record
+    valid: boolean;
+    entry: entry_t;
+    refuse: boolean;
+  end;
+
+  -- reference view of every arrival, indexed by merge order
+  op_rec: record
+    state: op_state_t;
+    kind: kind_t;
+    src: src_t;
+    slot: slot_t;
+    line: line_t;
+    merge_epoch: epoch_t;
+    merged_closing: boolean;
+    refused: boolean;
+    gen: gen_t;
+    epoch: epoch_t;
+    key_held: boolean;
+  end;
+
+  cmd_state_t: enum { CMD_IDLE, CMD_KEYLOAD, CMD_RELEASE_DRAIN, CMD_RELEASE_LIVE, CMD_FINISHED };
+
+  slot_rec: record
+    bound: boolean;
+    key_valid: boolean;
+    gen: gen_t;
+    epoch: epoch_t;
+    closing: boolean;
+    hold: boolean;
+    keyuse: count_t;
+  end;
+
+var
+  phase: phase_t;
+  entries: array [entry_t] of entry_rec;
+  free: array [entry_t] of boolean;
+  queues: array [src_t] of array [slot_t] of queue_rec;
+  head_ready: array [src_t] of array [slot_t] of boolean;
+  merge_s1: merge_rec;
+  pick_q: pick_rec;
+  grant_q: grant_rec;
+  slots: array [slot_t] of slot_rec;
+  live_q: boolean;
+  cmd: cmd_state_t;
+  cmd_wait: wait_t;
+  cmds_done: 0..2;
+
+  ops: array [seq_t] of op_rec;
+  merge_count: seqx_t;
+  arrivals: array [src_t] of arrivals_t;
+
+  -- inputs of the current cycle
+  in_arrive: boolean;
+  in_entry: entry_t;
+  in_pick: pick_rec;
+  in_cpl_rd: entry_t;
+  in_cpl_wr: entry_t;
+  in_cpl_wpath: entry_t;
+
+function is_live_seq(q: seq_t): boolean;
+begin
+  return ops[q].state != OPS_NONE & ops[q].state != OPS_DONE;
+end;
+
+function channel_of(k: kind_t): boolean;
+begin
+  return k = K_READ;
+end;
+
+function same_id_group(a: seq_t; b: seq_t): boolean;
+begin
+  return ops[a].src = ops[b].src & channel_of(ops[a].kind) = channel_of(ops[b].kind);
+end;
+
+function usable(s: slot_t): boolean;
+begin
+  return slots[s].bound & slots[s].key_valid & !slots[s].closing;
+end;
+
+function in_flight(e: entry_t): boolean;
+begin
+  return entries[e].valid & ops[entries[e].seq].state = OPS_FLIGHT;
+end;
+
+function head_mark(s: src_t; sl: slot_t): boolean;
+begin
+  return entries[queues[s][sl].head].refuse_mark;
+end;
+
+function quiescent(): boolean;
+begin
+  return !merge_s1.valid & !pick_q.valid & !grant_q.valid &
+    (cmd = CMD_IDLE | cmd = CMD_FINISHED) &
+    forall e: entry_t do !entries[e].valid end &
+    forall q: seq_t do ops[q].state = OPS_NONE | (ops[q].state = OPS_DONE & isundefined(ops[q].key_held)) end;
+end;
+
+function key_holders(sl: slot_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for q: seq_t do
+    if ops[q].state != OPS_NONE & !isundefined(ops[q].key_held) then
+      if ops[q].key_held then
+        if ops[q].slot = sl then
+          n := n + 1;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+procedure check_key(q: seq_t);
+begin
+  assert slots[ops[q].slot].bound & slots[ops[q].slot].key_valid "key use of a slot without a key";
+  assert slots[ops[q].slot].gen = ops[q].gen "key use under another generation";
+  assert slots[ops[q].slot].epoch = ops[q].epoch "key use under another binding";
+end;
+
+procedure clear_inputs();
+begin
+  undefine in_arrive;
+  undefine in_entry;
+  undefine in_pick;
+  undefine in_cpl_rd;
+  undefine in_cpl_wr;
+  undefine in_cpl_wpath;
+end;
+
+startstate
+begin
+  phase := PH_REQUEST;
+  for e: entry_t do
+    entries[e].valid := false;
+    undefine entries[e].seq;
+    undefine entries[e].hazard_wait;
+    undefine entries[e].hazard_ptr;
+    undefine entries[e].tail;
+    undefine entries[e].id_wait;
+    undefine entries[e].id_ptr;
+    undefine entries[e].id_tail;
+    undefine entries[e].next;
+    undefine entries[e].granted;
+    undefine entries[e].refuse_mark;
+    free[e] := true;
+  endfor;
+  for s: src_t do
+    for sl: slot_t do
+      queues[s][sl].busy := false;
+      undefine queues[s][sl].head;
+      undefine queues[s][sl].tail;
+      head_ready[s][sl] := false;
+    endfor;
+    arrivals[s] := 0;
+  endfor;
+  merge_s1.valid := false;
+  undefine merge_s1.seq;
+  undefine merge_s1.entry;
+  undefine merge_s1.hazard_valid;
+  undefine merge_s1.hazard_ptr;
+  undefine merge_s1.id_valid;
+  undefine merge_s1.id_ptr;
+  pick_q.valid := false;
+  undefine pick_q.src;
+  undefine pick_q.slot;
+  undefine pick_q.refuse;
+  grant_q.valid := false;
+  undefine grant_q.entry;
+  undefine grant_q.refuse;
+
+  for sl: slot_t do
+    slots[sl].bound := true;
+    slots[sl].key_valid := true;
+    slots[sl].gen := 1;
+    slots[sl].epoch := 1;
+    slots[sl].closing := false;
+    slots[sl].hold := false;
+    slots[sl].keyuse := 0;
+  endfor;
+  live_q := false;
+  cmd := CMD_IDLE;
+  undefine cmd_wait;
+  cmds_done := 0;
+
+  for q: seq_t do
+    ops[q].state := OPS_NONE;
+    undefine ops[q].kind;
+    undefine ops[q].src;
+    undefine ops[q].slot;
+    undefine ops[q].line;
+    undefine ops[q].merge_epoch;
+    undefine ops[q].merged_closing;
+    undefine ops[q].refused;
+    undefine ops[q].gen;
+    undefine ops[q].epoch;
+    undefine ops[q].key_held;
+  endfor;
+  merge_count := 0;
+  clear_inputs();
+end;
+
+-- inputs 1: arrival into merge stage 0, and the arbiter pick
+ruleset s: src_t; k: kind_t; l: line_t; sl: slot_t; a: entry_t do
+  rule "arrive"
+    phase = PH_REQUEST & arrivals[s] < (s = 0 ? SRC0_ARRIVALS : SRC1_ARRIVALS) & free[a] &
+    forall f: entry_t do (f < a) -> !free[f] end
+  ==>
+  begin
+    merge_count := merge_count + 1;
+    arrivals[s] := arrivals[s] + 1;
+    ops[merge_count].state := OPS_MERGED;
+    ops[merge_count].kind := k;
+    ops[merge_count].src := s;
+    ops[merge_count].slot := sl;
+    ops[merge_count].line := l;
+    ops[merge_count].key_held := false;
+    in_arrive := true;
+    in_entry := a;
+    phase := PH_COMPLETE;
+  end;
+end;
+
+rule "no arrival"
+  phase = PH_REQUEST
+==>
+begin
+  in_arrive := false;
+  phase := PH_COMPLETE;
+end;
+
+-- the arbiter: refusals first, normal picks only for slots without hold
+ruleset s: src_t; sl: slot_t do
+  rule "pick"
+    phase = PH_COMPLETE & isundefined(in_pick.valid) & head_ready[s][sl] &
+    ((!usable(sl) | head_mark(s, sl)) |
+     (!slots[sl].hold &
+      !exists s2: src_t do exists sl2: slot_t do
+        head_ready[s2][sl2] & (!usable(sl2) | head_mark(s2, sl2)) end end))
+  ==>
+  begin
+    in_pick.valid := true;
+    in_pick.src := s;
+    in_pick.slot := sl;
+    in_pick.refuse := !usable(sl) | head_mark(s, sl);
+  end;
+end;
+
+rule "no pick"
+  phase = PH_COMPLETE & isundefined(in_pick.valid) &
+  !exists s2: src_t do exists sl2: slot_t do
+    head_ready[s2][sl2] & (!usable(sl2) | head_mark(s2, sl2)) end end
+==>
+begin
+  in_pick.valid := false;
+  undefine in_pick.src;
+  undefine in_pick.slot;
+  undefine in_pick.refuse;
+end;
+
+-- inputs 2: completions from the read return, the write response and the write path
+ruleset r: 0..NUM_ENTRIES; w: 0..NUM_ENTRIES; p: 0..NUM_ENTRIES do
+  rule "completions"
+    phase = PH_COMPLETE & !isundefined(in_pick.valid) &
+    (r = NUM_ENTRIES | (in_flight(r) & ops[entries[r].seq].kind = K_READ)) &
+    (w = NUM_ENTRIES | (in_flight(w) & ops[entries[w].seq].kind != K_READ)) &
+    (p = NUM_ENTRIES | (in_flight(p) & ops[entries[p].seq].kind = K_PWRITE)) &
+    (r = NUM_ENTRIES | r != w) & (r = NUM_ENTRIES | r != p) & (w = NUM_ENTRIES | w != p)
+  ==>
+  begin
+    if r != NUM_ENTRIES then in_cpl_rd := r; endif;
+    if w != NUM_ENTRIES then in_cpl_wr := w; endif;
+    if p != NUM_ENTRIES then in_cpl_wpath := p; endif;
+    phase := PH_CLOCK;
+  end;
+end;
+
+-- one clock edge, with the last key use of at most one operation and a command start
+ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
+  rule "clock"
+    phase = PH_CLOCK & (u = 0 | (ops[u].state = OPS_FLIGHT | ops[u].state = OPS_DONE)) &
+    (u = 0 | (!isundefined(ops[u].key_held) & ops[u].key_held)) &
+    (c = 0 | (cmd = CMD_IDLE & cmds_done < (SCENARIO = 2 ? 2 : 1)))
+  ==>
+  var
+    old: array [entry_t] of entry_rec;
+    old_s1: merge_rec;
+    old_keyuse: count_t;
+    done: array [entry_t] of boolean;
+    picked: entry_t;
+    pick_entry: boolean;
+    e: entry_t;
+    q: seq_t;
+    hv: boolean;
+    hp: entry_t;
+    iv: boolean;
+    ip: entry_t;
+    key_end_slot: slot_t;
+  begin
+    old := entries;
+    old_s1 := merge_s1;
+    old_keyuse := slots[0].keyuse;
+    undefine picked;
+
+    -- completions of this cycle, each a message the entry must expect
+    for f: entry_t do
+      done[f] := false;
+    endfor;
+    if !isundefined(in_cpl_rd) then
+      if ops[entries[in_cpl_rd].seq].kind != K_READ then
+        error "read completion for an entry that issued no read";
+      endif;
+      done[in_cpl_rd] := true;
+    endif;
+    if !isundefined(in_cpl_wr) then
+      if ops[entries[in_cpl_wr].seq].kind = K_READ then
+        error "write completion for a read entry";
+      endif;
+      done[in_cpl_wr] := true;
+    endif;
+    if !isundefined(in_cpl_wpath) then
+      if ops[entries[in_cpl_wpath].seq].kind != K_PWRITE then
+        error "write path completion for an entry that is no partial write";
+      endif;
+      done[in_cpl_wpath] := true;
+    endif;
+    if grant_q.valid & grant_q.refuse then
+      done[grant_q.entry] := true;
+    endif;
+
+    -- grant stage: the registered pick takes its queue head
+    pick_entry := false;
+    if pick_q.valid then
+      if !queues[pick_q.src][pick_q.slot].busy then
+        error "pick of an empty queue";
+      endif;
+      picked := queues[pick_q.src][pick_q.slot].head;
+      pick_entry := true;
+      q := entries[picked].seq;
+      if !entries[picked].valid | entries[picked].granted then
+        error "pick of an entry that is not waiting";
+      endif;
+      assert !entries[picked].hazard_wait "grant with an unfinished hazard predecessor";
+      assert !entries[picked].id_wait "grant with an ungranted same-ID predecessor";
+      assert forall o: seq_t do
+        !(o < q & is_live_seq(o) & ops[o].line = ops[q].line)
+      end "grant before an older same-line operation completed";
+      assert forall o: seq_t do
+        !(o < q & ops[o].state = OPS_MERGED & same_id_group(o, q))
+      end "grant ahead of an older same-ID operation";
+      entries[picked].granted := true;
+      entries[picked].id_tail := false;
+      ops[q].state := OPS_PICKED;
+      ops[q].refused := pick_q.refuse;
+      ops[q].key_held := false;
+      if !pick_q.refuse then
+        ops[q].gen := slots[ops[q].slot].gen;
+        ops[q].epoch := slots[ops[q].slot].epoch;
+        assert ops[q].merge_epoch = 0 | ops[q].merge_epoch = ops[q].epoch
+          "operation granted under a later binding of its slot";
+        assert !ops[q].merged_closing "operation merged during a release granted with a key";
+        ops[q].key_held := true;
+        slots[ops[q].slot].keyuse := slots[ops[q].slot].keyuse + 1;
+      endif;
+      if queues[pick_q.src][pick_q.slot].tail = picked then
+        queues[pick_q.src][pick_q.slot].busy := false;
+        undefine queues[pick_q.src][pick_q.slot].head;
+        undefine queues[pick_q.src][pick_q.slot].tail;
+      else
+        queues[pick_q.src][pick_q.slot].head := entries[picked].next;
+      endif;
+      undefine entries[picked].next;
+      -- wake same-ID successors
+      for f: entry_t do
+        if entries[f].valid & !isundefined(entries[f].id_wait) then
+          if entries[f].id_wait & entries[f].id_ptr = picked then
+            entries[f].id_wait := false;
+            undefine entries[f].id_ptr;
+          endif;
+        endif;
+      endfor;
+    endif;
+
+    -- grant output: the tweak pipeline reads the key in this cycle
+    if grant_q.valid then
+      q := entries[grant_q.entry].seq;
+      if grant_q.refuse then
+        ops[q].state := OPS_DONE;
+      else
+        check_key(q);
+        ops[q].state := OPS_FLIGHT;
+      endif;
+    endif;
+
+    -- last key use of one operation
+    if u != 0 then
+      check_key(u);
+      key_end_slot := ops[u].slot;
+      assert slots[key_end_slot].keyuse > 0 "key use count underflow";
+      slots[key_end_slot].keyuse := slots[key_end_slot].keyuse - 1;
+      ops[u].key_held := false;
+    endif;
+
+    -- retire completed entries and wake their hazard successors
+    for f: entry_t do
+      if done[f] then
+        if !entries[f].valid | !entries[f].granted then
+          error "completion of an entry that is not live";
+        endif;
+        q := entries[f].seq;
+        assert forall o: seq_t do !(o < q & is_live_seq(o) & ops[o].line = ops[q].line) end
+          "same-line operations complete out of arrival order";
+        ops[q].state := OPS_DONE;
+        entries[f].valid := false;
+        undefine entries[f].seq;
+        undefine entries[f].hazard_wait;
+        undefine entries[f].hazard_ptr;
+        undefine entries[f].tail;
+        undefine entries[f].id_wait;
+        undefine entries[f].id_ptr;
+        undefine entries[f].id_tail;
+        undefine entries[f].next;
+        undefine entries[f].granted;
+        undefine entries[f].refuse_mark;
+        free[f] := true;
+      endif;
+    endfor;
+    for f: entry_t do
+      if entries[f].valid then
+        if entries[f].hazard_wait then
+          if done[entries[f].hazard_ptr] then
+            entries[f].hazard_wait := false;
+            undefine entries[f].hazard_ptr;
+          endif;
+        endif;
+      endif;
+    endfor;
+
+    -- merge stage 1: write the entry, link it and append it to its queue
+    if merge_s1.valid then
+      e := merge_s1.entry;
+      q := merge_s1.seq;
+      entries[e].valid := true;
+      entries[e].seq := q;
+      entries[e].granted := false;
+      entries[e].refuse_mark := slots[ops[q].slot].closing;
+      ops[q].merged_closing := slots[ops[q].slot].closing;
+      if usable(ops[q].slot) then
+        ops[q].merge_epoch := slots[ops[q].slot].epoch;
+      else
+        ops[q].merge_epoch := 0;
+      endif;
+      entries[e].tail := true;
+      entries[e].id_tail := true;
+      undefine entries[e].next;
+      entries[e].hazard_wait := false;
+      undefine entries[e].hazard_ptr;
+      if merge_s1.hazard_valid then
+        if !done[merge_s1.hazard_ptr] then
+          entries[e].hazard_wait := true;
+          entries[e].hazard_ptr := merge_s1.hazard_ptr;
+          entries[merge_s1.hazard_ptr].tail := false;
+        endif;
+      endif;
+      entries[e].id_wait := false;
+      undefine entries[e].id_ptr;
+      if merge_s1.id_valid then
+        if !(pick_entry & picked = merge_s1.id_ptr) then
+          entries[e].id_wait := true;
+          entries[e].id_ptr := merge_s1.id_ptr;
+        endif;
+        if entries[merge_s1.id_ptr].valid then
+          entries[merge_s1.id_ptr].id_tail := false;
+        endif;
+      endif;
+      if queues[ops[q].src][ops[q].slot].busy then
+        entries[queues[ops[q].src][ops[q].slot].tail].next := e;
+        queues[ops[q].src][ops[q].slot].tail := e;
+      else
+        queues[ops[q].src][ops[q].slot].busy := true;
+        queues[ops[q].src][ops[q].slot].head := e;
+        queues[ops[q].src][ops[q].slot].tail := e;
+      endif;
+    endif;
+
+    -- merge stage 0: compare the line and the ID group, forwarding from stage 1
+    if in_arrive then
+      assert free[in_entry] "allocation of an entry that is not free";
+      free[in_entry] := false;
+      q := merge_count;
+      hv := false;
+      undefine hp;
+      iv := false;
+      undefine ip;
+      if FWD_MERGE & old_s1.valid & ops[old_s1.seq].line = ops[q].line then
+        hv := true;
+        hp := old_s1.entry;
+      else
+        for f: entry_t do
+          if old[f].valid & !(FWD_CPL & done[f]) then
+            if old[f].tail & ops[old[f].seq].line = ops[q].line then
+              hv := true;
+              hp := f;
+            endif;
+          endif;
+        endfor;
+      endif;
+      if FWD_MERGE & old_s1.valid & same_id_group(old_s1.seq, q) then
+        iv := true;
+        ip := old_s1.entry;
+      else
+        for f: entry_t do
+          if old[f].valid & !(FWD_PICK & pick_entry & picked = f) then
+            if old[f].id_tail & !old[f].granted & same_id_group(old[f].seq, q) then
+              iv := true;
+              ip := f;
+            endif;
+          endif;
+        endfor;
+      endif;
+      merge_s1.valid := true;
+      merge_s1.seq := q;
+      merge_s1.entry := in_entry;
+      merge_s1.hazard_valid := hv;
+      undefine merge_s1.hazard_ptr;
+      if hv then
+        merge_s1.hazard_ptr := hp;
+      endif;
+      merge_s1.id_valid := iv;
+      undefine merge_s1.id_ptr;
+      if iv then
+        merge_s1.id_ptr := ip;
+      endif;
+    else
+      merge_s1.valid := false;
+      undefine merge_s1.seq;
+      undefine merge_s1.entry;
+      undefine merge_s1.hazard_valid;
+      undefine merge_s1.hazard_ptr;
+      undefine merge_s1.id_valid;
+      undefine merge_s1.id_ptr;
+    endif;
+
+    -- grant output register
+    if pick_entry then
+      grant_q.valid := true;
+      grant_q.entry := picked;
+      grant_q.refuse := pick_q.refuse;
+    else
+      grant_q.valid := false;
+      undefine grant_q.entry;
+      undefine grant_q.refuse;
+    endif;
+
+    -- pick register
+    pick_q := in_pick;
+
+    -- head ready, cleared for the queue picked in this cycle
+    for s: src_t do
+      for sl: slot_t do
+        head_ready[s][sl] := queues[s][sl].busy;
+        if queues[s][sl].busy then
+          if entries[queues[s][sl].head].hazard_wait | entries[queues[s][sl].head].id_wait then
+            head_ready[s][sl] := false;
+          endif;
+        endif;
+        if in_pick.valid & in_pick.src = s & in_pick.slot = sl then
+          head_ready[s][sl] := false;
+        endif;
+      endfor;
+    endfor;
+
+    -- key store: hold and drain, or close, drain, zeroize and wait for the table
+    switch cmd
+    case CMD_KEYLOAD:
+      if cmd_wait > 0 then
+        cmd_wait := cmd_wait - 1;
+      elsif old_keyuse = 0 then
+        slots[0].gen := slots[0].gen + 1;
+        slots[0].hold := false;
+        cmd := CMD_FINISHED;
+        undefine cmd_wait;
+      endif;
+    case CMD_RELEASE_DRAIN:
+      if cmd_wait > 0 then
+        cmd_wait := cmd_wait - 1;
+      elsif old_keyuse = 0 then
+        slots[0].key_valid := false;
+        cmd := CMD_RELEASE_LIVE;
+        undefine cmd_wait;
+      endif;
+    case CMD_RELEASE_LIVE:
+      if !live_q then
+        assert forall o: seq_t do
+          !(is_live_seq(o) & ops[o].slot = 0 & !isundefined(ops[o].merge_epoch) &
+            ops[o].merge_epoch = slots[0].epoch)
+        end "slot freed with an operation of the old binding in the table";
+        slots[0].bound := false;
+        slots[0].closing := false;
+        cmd := CMD_IDLE;
+      endif;
+    endswitch;
+    if c = 1 then
+      cmds_done := cmds_done + 1;
+      if SCENARIO = 1 then
+        cmd := CMD_KEYLOAD;
+        cmd_wait := DRAIN_WAIT;
+        slots[0].hold := true;
+      elsif cmds_done = 1 then
+        cmd := CMD_RELEASE_DRAIN;
+        cmd_wait := DRAIN_WAIT;
+        slots[0].closing := true;
+      else
+        -- rebind to another domain with its key in one step
+        slots[0].bound := true;
+        slots[0].key_valid := true;
+        slots[0].epoch := slots[0].epoch + 1;
+        slots[0].gen := slots[0].gen + 1;
+        cmd := CMD_FINISHED;
+      endif;
+    endif;
+
+    -- live query of slot 0, registered
+    live_q := exists f: entry_t do
+      entries[f].valid & !entries[f].refuse_mark & ops[entries[f].seq].slot = 0
+    end;
+
+    -- forget finished operations
+    for o: seq_t do
+      if ops[o].state = OPS_DONE & !isundefined(ops[o].kind) then
+        undefine ops[o].merge_epoch;
+        undefine ops[o].merged_closing;
+        undefine ops[o].kind;
+        undefine ops[o].src;
+        undefine ops[o].line;
+        undefine ops[o].refused;
+      endif;
+      if ops[o].state = OPS_DONE & !isundefined(ops[o].key_held) then
+        if !ops[o].key_held then
+          undefine ops[o].gen;
+          undefine ops[o].epoch;
+          undefine ops[o].slot;
+          undefine ops[o].key_held;
+        endif;
+      endif;
+    endfor;
+
+    clear_inputs();
+    phase := PH_REQUEST;
+  end;
+end;
+
+invariant "no entry both free and live"
+  forall e: entry_t do !(free[e] & entries[e].valid) end;
+
+invariant "queued entries are valid"
+  forall s: src_t do forall sl: slot_t do
+    queues[s][sl].busy -> entries[queues[s][sl].head].valid
+  end end;
+
+invariant "key use count matches granted operations"
+  forall sl: slot_t do slots[sl].keyuse = key_holders(sl) end;
+
+liveness "every entry completes"
+  quiescent();
