@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, each time by working concrete
+cases through it. Rows 1 to 8 come from the first review of the whole plan and
+rows 9 to 13 from the second review of the revised ordering, key-load and
+arbitration rules. The fixes are part of ``doc/interface.rst`` and
+``doc/design.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 9 31 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A read of slot 12 is granted and ``key_load(12)`` starts. The read's entry
+       is freed at its downstream R, the drain ends, and the key changes while
+       the line is still on its way into the MAC, so an intact line is poisoned
+       or released clean under the old generation. Scrub reads and
+       ``slot_release`` share the window
+     - Critical
+     - The drain waits until every granted operation of the slot has passed its
+       last key use, and the tag compare checks the generation
+     - ``top_key_reload``, ``top_keyload_scrub``
+   * - 2
+     - Slot 12 of domain 3 is released with requests queued, rebound to domain 5
+       and loaded. The queued write is tagged under domain 5's key, a queued
+       read returns domain 5's line to domain 3, and domain 3's jobs run on
+     - Critical
+     - Release closes the slot, refuses its queued and later operations, cancels
+       its jobs, answers a key load of the slot with BUSY while it runs,
+       zeroizes the key after the last key use, and frees the slot only when
+       none of its operations remains
+     - ``top_release_rebind``
+   * - 3
+     - A master sends AW for line X, then AR for line Y on the same slot, and
+       sends W only after the read returns. The write without data heads the
+       queue and the read is not granted
+     - Critical
+     - A write arrives only when its AW and last W beat have both been accepted
+     - ``top_w_dep_read``
+   * - 4
+     - After reset a read names unbound slot 5. Its weight and caps are zero, so
+       it is not picked and the same-ID and same-line requests behind it hang.
+       A slot bound with weight or cap zero hangs the same way
+     - Critical
+     - A head whose slot is unbound, keyless or closing is picked at once as a
+       refusal and answered with SLVERR. ``slot_bind`` refuses a weight or cap of
+       zero
+     - ``top_unbound_first_cycle``, ``top_refused_between``,
+       ``top_bind_refused``
+   * - 5
+     - Downstream write credits taken at grant are held about 155 cycles, so a
+       50/50 mix needs 74 of 64 and reaches about 0.82 lines per cycle, and
+       partial writes of port 0 take credits from the other ports
+     - Major
+     - The limit of 64 writes counts from AW to B. The grant reserves only an
+       entry of the 64-line write queue
+     - ``top_throughput``, ``top_fairness``
+   * - 6
+     - Slot caps held to downstream completion limit a slot with ``max_wr=12`` to
+       about 0.077 writes per cycle, and four ports of one slot each to about
+       0.62 lines per cycle
+     - Major
+     - Caps count from grant to the upstream answer
+     - ``top_throughput``
+   * - 7
+     - Port 1 reads with one ID on slot 8 (weight 1) and slot 9 (weight 7). The
+       slot-9 read is granted first and its verified line waits about 36 cycles
+       for the slot-8 read, missing the loaded latency target
+     - Major
+     - A request is granted only after every older request with the same port,
+       channel and ID
+     - ``top_latency``
+   * - 8
+     - The unloaded latency count left out the response buffer write, the
+       release pick and the R output register, which leaves no margin
+     - Minor
+     - Release pick beside the last MAC stage and a buffer bypass, with each
+       register counted (24 of 26)
+     - ``top_latency``
+   * - 9
+     - A read of an unbound slot is refused at once although it follows a
+       same-line write, so the later read is answered before the earlier write
+       is performed
+     - Major
+     - A refused operation still waits for its hazard and ID predecessors and
+       skips only weight, cap, credit and MAC-slot conditions
+     - ``top_refused_between``
+   * - 10
+     - A read verified under the old key waits for same-ID order, the key load
+       completes, and the line is then released clean after the load
+     - Critical
+     - The key-load and release drains count a read until its upstream R
+       handshake, and each slot drains on its own
+     - ``top_keyload_rready_stall``
+   * - 11
+     - The meter admits a head only when it holds the head's full cost, so a
+       partial write (cost 2) loses every cycle to single-cost heads and starves
+     - Major
+     - Any head is eligible while the meter holds a token, and the full cost is
+       subtracted at the pick, so the meter may reach -1
+     - ``top_pwrite_progress``, ``top_fairness``
+   * - 12
+     - A master keeps sending requests on a slot being released. Each new
+       operation of the slot counts as live, and the release does not complete
+     - Major
+     - Operations merged after the release began are marked refused, stay
+       refused after a rebind, and are not counted by the release
+     - ``top_release_busy``
+   * - 13
+     - A partial write that fails its check, or a refused write, marks a running
+       search stale although the line never changed, and a partial write's
+       grant marks it stale before it is known to write
+     - Minor
+     - A partial write makes a search stale only once its old line has passed,
+       a refusal does not, and a full write does so at its grant
+     - ``top_search_stale``
