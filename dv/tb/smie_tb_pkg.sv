@@ -1,0 +1,25 @@
+`timescale 1ns / 1ps
+
+// class members are set and read through handles, which lint does not follow
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// the classes of the package are split over include files named after their role
+/* verilator lint_off DECLFILENAME */
+package smie_tb_pkg;
+  import smie_regs_pkg::*;
+
+  typedef class smie_env;
+  typedef class smie_tests;
+
+  `include "smie_tb_aes.svh"
+  `include "smie_tb_model.svh"
+  `include "smie_tb_ddr.svh"
+  `include "smie_tb_axi_master.svh"
+  `include "smie_tb_apb.svh"
+  `include "smie_tb_scoreboard.svh"
+  `include "smie_tb_env.svh"
+  `include "smie_tb_tests.svh"
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

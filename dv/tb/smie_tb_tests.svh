@@ -1,0 +1,1112 @@
+class smie_model_vectors_test extends smie_test;
+  function new(string name);
+    super.new(name);
+    uses_dut = 1'b0;
+  endfunction
+
+  function int open_vectors(string file_name);
+    string dir = "dv/tests/cases";
+    void'($value$plusargs("VECTORS=%s", dir));
+    return $fopen({dir, "/", file_name}, "r");
+  endfunction
+
+  task run();
+    int fd;
+    string text;
+    int checked = 0;
+
+    // aes
+    fd = open_vectors("aes_vectors.txt");
+    if (fd == 0) begin
+      env.error("aes_vectors.txt not found");
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      smie_blk_t key, plain, cipher, seen;
+      if (text.len() < 2 || text[0] == "#") continue;
+      if ($sscanf(text, "%h %h %h", key, plain, cipher) != 3) begin
+        env.error($sformatf("bad aes vector line: %s", text));
+        continue;
+      end
+      seen = smie_aes::encrypt(key, plain);
+      if (seen != cipher)
+        env.error($sformatf("aes key %h plain %h: %h, expected %h", key, plain, seen, cipher));
+      checked++;
+    end
+    $fclose(fd);
+    $display("model_vectors: %0d aes vectors", checked);
+    if (checked == 0) env.error("no aes vectors");
+
+    // tweak and tag
+    checked = 0;
+    fd = open_vectors("tag_vectors.txt");
+    if (fd == 0) begin
+      env.error("tag_vectors.txt not found");
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      smie_blk_t k1, k2, tweak, rk1[11], rk2[11];
+      bit [35:0] line;
+      bit [63:0] tag, seen;
+      bit [511:0] data;
+      if (text.len() < 2 || text[0] == "#") continue;
+      if ($sscanf(text, "%h %h %h %h %h %h", k1, k2, line, tweak, tag, data) != 6) begin
+        env.error($sformatf("bad tag vector line: %s", text));
+        continue;
+      end
+      smie_aes::expand(k1, rk1);
+      smie_aes::expand(k2, rk2);
+      if (smie_aes::encrypt_rk(rk1, smie_blk_t'({line[33:0], 6'b0})) != tweak)
+        env.error($sformatf("tweak of line %h differs", line));
+      seen = smie_aes::line_tag(rk1, rk2, line[33:0], data);
+      if (seen != tag) env.error($sformatf("tag of line %h: %h, expected %h", line, seen, tag));
+      checked++;
+    end
+    $fclose(fd);
+    $display("model_vectors: %0d tag vectors", checked);
+    if (checked == 0) env.error("no tag vectors");
+
+    check_model_rules();
+  endtask
+
+  // outcome rules of the model itself
+  function void check_model_rules();
+    smie_model m = new();
+    smie_expect e;
+    bit [511:0] data = smie_rand512();
+    m.bind_slot(3, 2, 1, 1, 1);
+    e = m.read(3, 34'h10);
+    if (!e.refused) env.error("keyless slot not refused");
+    m.load_key(3, 128'h1, 128'h2);
+    e = m.write(3, 34'h10, data, '1);
+    if (e.resp != 0) env.error("full write refused");
+    e = m.read(3, 34'h10);
+    if (e.resp != 0 || e.data != data) env.error("read after write differs");
+    e = m.write(3, 34'h10, '1, 64'h1);
+    data[7:0] = 8'hff;
+    e = m.read(3, 34'h10);
+    if (e.resp != 0 || e.data != data) env.error("partial write did not merge");
+    m.mem[34'h10].tag[5] ^= 1'b1;
+    e = m.read(3, 34'h10);
+    if (e.resp != 2 || !e.poison || e.fault == null || e.fault.syndrome != 1 || e.fault.kind != KIND_READ)
+      env.error("tag flip not seen");
+    e = m.write(3, 34'h10, '0, 64'h2);
+    if (e.resp != 2 || e.fault == null || e.fault.kind != KIND_PWRITE)
+      env.error("partial write to a bad line accepted");
+    for (int i = 0; i < 20; i++) void'(m.read(3, 34'h10));
+    if (m.drops[2] != 22 - 16 || !m.overflow[2])
+      env.error($sformatf("fault queue overflow: %0d drops", m.drops[2]));
+  endfunction
+endclass
+
+class smie_top_test extends smie_test;
+  smie_line_addr_t       pools[int]     [$];
+  bit              [7:0] keys_seen[int];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function smie_line_addr_t region(int slot, int index);
+    return (34'(slot + 1) << 20) | 34'(index);
+  endfunction
+
+  // lines of a slot, placed with valid tags
+  function void make_pool(int slot, int size);
+    void'($value$plusargs("POOL=%d", size));
+    pools[slot].delete();
+    for (int i = 0; i < size; i++) begin
+      smie_line_addr_t line = region(slot, i);
+      env.preload(slot, line, smie_rand512());
+      pools[slot].push_back(line);
+    end
+  endfunction
+
+  function smie_line_addr_t pick_line(int slot);
+    return pools[slot][$urandom_range(pools[slot].size()-1)];
+  endfunction
+
+  function bit [63:0] random_strobe();
+    bit [63:0] strb = {$urandom(), $urandom()};
+    if (strb == '1) strb[0] = 1'b0;
+    if (strb == '0) strb[1] = 1'b1;
+    return strb;
+  endfunction
+
+  // random single-line traffic on one port
+  function void traffic(int port, int count, int slots[$], int write_pct = 50, int partial_pct = 10,
+                        int ids = 4, int gap_max = 2);
+    for (int i = 0; i < count; i++) begin
+      int slot = slots[$urandom_range(slots.size()-1)];
+      int id = $urandom_range(ids - 1);
+      int gap = $urandom_range(gap_max);
+      smie_line_addr_t line = pick_line(slot);
+      if ($urandom_range(99) < write_pct) begin
+        bit [63:0] strb = $urandom_range(99) < partial_pct ? random_strobe() : '1;
+        void'(env.write(port, slot, line, id, gap, strb));
+      end else begin
+        void'(env.read(port, slot, line, id, gap));
+      end
+    end
+  endfunction
+
+  function void back_pressure(int upstream_pct, int downstream_pct);
+    for (int p = 0; p < 4; p++) begin
+      env.agents[p].rready_pct = upstream_pct;
+      env.agents[p].bready_pct = upstream_pct;
+    end
+    env.ddr.arready_pct = downstream_pct;
+    env.ddr.awready_pct = downstream_pct;
+    env.ddr.wready_pct  = downstream_pct;
+  endfunction
+
+  task finish();
+    env.wait_idle();
+    env.sb.check_closed();
+    env.sb.check_memory();
+    env.drain_faults();
+  endtask
+endclass
+
+class smie_port_alone_test extends smie_top_test;
+  int port;
+
+  function new(string name, int index);
+    super.new(name);
+    port = index;
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.setup_slot(2, 2, 2, 4, 2);
+    make_pool(1, 24);
+    make_pool(2, 24);
+    env.ddr.read_latency = 40;
+    env.ddr.write_latency = 30;
+    env.ddr.jitter = 30;
+    back_pressure(70, 80);
+    traffic(port, 300, '{1, 2});
+    finish();
+    if (env.sb.port_answers[port] != 300)
+      env.error($sformatf("%0d answers on port %0d", env.sb.port_answers[port], port));
+  endtask
+endclass
+
+class smie_random_mixed_test extends smie_top_test;
+  int upstream_pct   = 80;
+  int downstream_pct = 85;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    foreach (slots[i]) begin
+      env.setup_slot(slots[i], 1 + i % 3, 1 + i % 4, 2 + 3 * i, 1 + i);
+      make_pool(slots[i], 16);
+    end
+    env.ddr.read_latency = 60;
+    env.ddr.write_latency = 40;
+    env.ddr.jitter = 60;
+    back_pressure(upstream_pct, downstream_pct);
+
+    // a few damaged lines, healed again by full writes
+    for (int i = 0; i < 4; i++) begin
+      int slot = slots[$urandom_range(slots.size()-1)];
+      if (i % 2 == 0) env.flip(pick_line(slot), '{$urandom_range(511)}, '{});
+      else env.flip(pick_line(slot), '{}, '{$urandom_range(63)});
+    end
+    // an unbound slot mixed in, refused without touching memory
+    make_pool(40, 4);
+    slots.push_back(40);
+    for (int p = 0; p < 4; p++) traffic(p, 400, slots, 45, 15, 6, 3);
+    finish();
+    foreach (env.ddr.touched[l])
+      if (l >= region(40, 0) && l < region(41, 0))
+        env.error($sformatf("line %0h of slot 40 reached memory", l));
+    $display("%s: %0d answers, %0d poisoned, %0d refused", name, env.sb.answered, env.sb.poisoned,
+             env.sb.refusals);
+  endtask
+endclass
+
+class smie_read_after_write_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    make_pool(1, 8);
+    env.ddr.read_latency  = 50;
+    env.ddr.write_latency = 50;
+    for (int p = 0; p < 4; p++) begin
+      smie_line_addr_t line = region(1, 100 + p);
+      smie_axi_item w = env.write(p, 1, line, 1);
+      smie_axi_item r = env.read(p, 1, line, 2);
+      smie_axi_item r2 = env.read((p + 1) % 4, 1, line, 3, 2);
+    end
+    finish();
+
+    // back to back on one id
+    for (int i = 0; i < 8; i++) begin
+      void'(env.write(i % 4, 1, region(1, 200), 0));
+      void'(env.read(i % 4, 1, region(1, 200), 0));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_read_behind_write_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.setup_slot(2, 1);
+    make_pool(1, 8);
+    env.ddr.read_latency  = 40;
+    env.ddr.write_latency = 300;
+    for (int i = 0; i < 4; i++) begin
+      smie_line_addr_t line = pools[1][i];
+      void'(env.write(i, 1, line, 4));
+      void'(env.read((i + 1) % 4, 1, line, 4, 3));
+      void'(env.read(i, 1, line, 5, 6));
+      void'(env.write((i + 2) % 4, 1, line, 6, 10));
+      void'(env.read((i + 3) % 4, 1, line, 7, 12));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_bit_flip_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 3);
+    env.setup_slot(2, 4);
+    make_pool(1, 8);
+    make_pool(2, 8);
+    env.flip(pools[1][0], '{17}, '{});
+    env.flip(pools[1][1], '{}, '{40});
+    env.flip(pools[1][2], '{3, 300}, '{});
+    env.flip(pools[1][3], '{511}, '{0, 63});
+    env.flip(pools[2][0], '{0, 1, 2, 3}, '{});
+    for (int i = 0; i < 5; i++) void'(env.read(i % 4, 1, pools[1][i], i));
+    void'(env.read(1, 2, pools[2][0], 1));
+    void'(env.read(2, 2, pools[2][1], 1));
+    finish();
+    if (env.sb.poisoned != 5)
+      env.error($sformatf("%0d poisoned answers, expected 5", env.sb.poisoned));
+  endtask
+endclass
+
+class smie_fault_overflow_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    bit [31:0] value;
+    env.setup_slot(5, 2);
+    env.setup_slot(6, 6);
+    make_pool(5, 24);
+    make_pool(6, 4);
+    for (int i = 0; i < 24; i++) env.flip(pools[5][i], '{i}, '{});
+    env.flip(pools[6][0], '{1}, '{});
+    env.apb.write(2, REG_IRQ_ENABLE, 32'h1);
+
+    // a few records, popped one by one
+    for (int i = 0; i < 3; i++) void'(env.read(0, 5, pools[5][i], 0));
+    env.wait_idle();
+    env.cycles(4);
+    if (env.apb.vif.irq[2] !== 1'b1) env.error("irq of domain 2 not raised");
+    env.drain_faults();
+    env.cycles(4);
+    if (env.apb.vif.irq[2] !== 1'b0)
+      env.error("irq of domain 2 still raised after the queue emptied");
+
+    // 21 records into 16 places, and one for another domain
+    for (int i = 3; i < 24; i++) void'(env.read(i % 4, 5, pools[5][i], i % 3));
+    void'(env.read(1, 6, pools[6][0], 7));
+    env.wait_idle();
+    env.apb.read(2, REG_FAULT_STATUS, value);
+    if (value[4:0] != 16 || !value[8])
+      env.error($sformatf("domain 2 fault status %h, expected 16 queued and overflow", value));
+    env.apb.read(2, REG_FAULT_DROPS, value);
+    if (value[15:0] != 5) env.error($sformatf("domain 2 drops %0d, expected 5", value[15:0]));
+    env.apb.read(6, REG_FAULT_STATUS, value);
+    if (value[4:0] != 1 || value[8]) env.error($sformatf("domain 6 fault status %h", value));
+    finish();
+    env.apb.read(2, REG_FAULT_STATUS, value);
+    if (value != 0) env.error($sformatf("domain 2 fault status %h after clearing", value));
+  endtask
+endclass
+
+class smie_unbound_slot_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.bind_slot(10, 1);
+    make_pool(1, 8);
+    for (int i = 0; i < 40; i++) begin
+      int p = i % 4;
+      case (i % 5)
+        0: void'(env.read(p, 9, region(9, i), 1));
+        1: void'(env.write(p, 9, region(9, i), 1));
+        2: void'(env.read(p, 10, region(10, i), 1));
+        3: void'(env.write(p, 10, region(10, i), 1, 0, random_strobe()));
+        default: void'(env.read(p, 1, pick_line(1), 1));
+      endcase
+      void'(env.write(p, 1, pick_line(1), 1));
+    end
+    finish();
+    foreach (env.ddr.touched[l])
+      if (l >= region(9, 0) && l < region(11, 0))
+        env.error($sformatf("line %0h of an unusable slot reached memory", l));
+  endtask
+endclass
+
+class smie_burst_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    make_pool(1, 8);
+    for (int i = 0; i < 24; i++) begin
+      smie_axi_item item = new();
+      int p = i % 4;
+      item.is_write = 1'(i % 2);
+      item.id = 8'(i % 3);
+      item.addr = {region(1, 64 + i), 6'b0};
+      item.len = 8'($urandom_range(1, 7));
+      item.slot = 1;
+      env.agents[p].push(item);
+      void'(env.read(p, 1, pick_line(1), i % 3));
+      void'(env.write(p, 1, pick_line(1), i % 3));
+    end
+    finish();
+    foreach (env.ddr.touched[l])
+      if (l >= region(1, 64) && l < region(1, 128))
+        env.error($sformatf("burst line %0h reached memory", l));
+  endtask
+endclass
+
+class smie_key_reload_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    smie_axi_item reads[$];
+    smie_line_addr_t fresh = region(4, 500);
+    int in_flight;
+    env.setup_slot(4, 1);
+    make_pool(4, 32);
+    env.ddr.read_latency  = 250;
+    env.ddr.write_latency = 40;
+    for (int p = 0; p < 4; p++)
+      for (int i = 0; i < 5; i++) reads.push_back(env.read(p, 4, pools[4][8*p+i], i % 2));
+    foreach (reads[i]) while (!reads[i].addr_done) env.cycles(1);
+    env.cycles(16);
+    in_flight = 0;
+    foreach (reads[i]) if (!reads[i].resp_done) in_flight++;
+    $display("top_key_reload: %0d of %0d reads in flight when the key load starts", in_flight,
+             reads.size());
+    if (in_flight < 16) env.error("too few reads in flight for the key load");
+    env.load_key(4, smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()}), smie_blk_t'({
+                 $urandom(), $urandom(), $urandom(), $urandom()}));
+    foreach (reads[i])
+      if (reads[i].resp_done && reads[i].resp != 0) env.error("read in flight not clean");
+    env.wait_idle();
+    foreach (reads[i])
+      if (reads[i].resp != 0)
+        env.error($sformatf("read %0d in flight returned resp %0d", i, reads[i].resp));
+
+    // under the new key: a fresh line is clean, an old one faults
+    env.ddr.read_latency = 40;
+    void'(env.write(0, 4, fresh, 0));
+    void'(env.read(1, 4, fresh, 0, 20));
+    void'(env.read(2, 4, pools[4][0], 0, 20));
+    finish();
+  endtask
+endclass
+
+class smie_partial_write_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 2);
+    make_pool(1, 16);
+    env.flip(pools[1][8], '{99}, '{});
+    env.flip(pools[1][9], '{}, '{7});
+    for (int i = 0; i < 8; i++) begin
+      void'(env.write(i % 4, 1, pools[1][i], 1, 0, random_strobe()));
+      void'(env.write((i + 1) % 4, 1, pools[1][i], 1, 2, random_strobe()));
+      void'(env.read((i + 2) % 4, 1, pools[1][i], 2, 4));
+    end
+    void'(env.write(0, 1, pools[1][8], 3, 0, 64'h00ff));
+    void'(env.write(1, 1, pools[1][9], 3, 0, 64'hff00));
+    void'(env.read(2, 1, pools[1][8], 3, 30));
+    finish();
+  endtask
+endclass
+
+class smie_w_dep_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.setup_slot(2, 1);
+    make_pool(1, 16);
+    make_pool(2, 16);
+    env.ddr.read_latency = 80;
+    for (int p = 0; p < 4; p++) begin
+      smie_axi_item w_other, r_other, w_same, r_same;
+
+      // different lines, same slot
+      w_other = new();
+      w_other.is_write = 1'b1;
+      w_other.id = 8'(1);
+      w_other.addr = {pools[1][p], 6'b0};
+      w_other.slot = 1;
+      r_other = new();
+      r_other.id = 8'(2);
+      r_other.addr = {pools[1][p+4], 6'b0};
+      r_other.slot = 1;
+      w_other.dep = r_other;
+      w_other.dep_mask = smie_rand512();
+      env.agents[p].push(w_other);
+      env.agents[p].push(r_other);
+
+      // same line
+      w_same = new();
+      w_same.is_write = 1'b1;
+      w_same.id = 8'(3);
+      w_same.addr = {pools[2][p], 6'b0};
+      w_same.slot = 2;
+      r_same = new();
+      r_same.id = 8'(3);
+      r_same.addr = {pools[2][p], 6'b0};
+      r_same.slot = 2;
+      w_same.dep = r_same;
+      w_same.dep_mask = smie_rand512();
+      env.agents[p].push(w_same);
+      env.agents[p].push(r_same);
+
+      // read of the line written through another port's dependency
+      void'(env.read((p + 1) % 4, 2, pools[2][p], 4, 200));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_unbound_first_cycle_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    smie_line_addr_t line = region(1, 7);
+    env.reset();
+    void'(env.read(0, 5, line, 1));
+    void'(env.read(0, 5, line, 1));
+    void'(env.write(0, 5, line, 1));
+    void'(env.read(1, 5, line, 2));
+    void'(env.write(2, 1, line, 2));
+    void'(env.read(3, 0, line, 0));
+    env.wait_idle();
+
+    env.setup_slot(1, 1);
+    env.preload(1, line, smie_rand512());
+    for (int i = 0; i < 6; i++) begin
+      void'(env.read(i % 4, 5, line, 1));
+      void'(env.read(i % 4, 1, line, 1));
+      void'(env.write(i % 4, 5, line, 1));
+      void'(env.write(i % 4, 1, line, 1));
+      void'(env.read((i + 1) % 4, 1, line, 1));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_bind_refused_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    bit [31:0] value;
+    env.bind_slot(20, 1, 0, 4, 4);
+    env.bind_slot(21, 1, 4, 0, 4);
+    env.bind_slot(22, 1, 4, 4, 0);
+    env.bind_slot(23, 1, 4, 4, 4, 3);
+    env.setup_slot(24, 2);
+    env.bind_slot(24, 3);
+    env.bind_slot(24, 2, 7, 5, 5);
+    env.port_weight(2, 0);
+    env.port_weight(5, 1);
+    env.port_weight(2, 3);
+    for (int s = 20; s < 24; s++) begin
+      env.apb.write(0, REG_ARG_SLOT, 32'(s));
+      env.apb.read(0, REG_SLOT_STATUS, value);
+      if (value[0]) env.error($sformatf("refused slot %0d reads bound", s));
+    end
+    env.apb.write(0, REG_ARG_SLOT, 32'd24);
+    env.apb.read(0, REG_SLOT_STATUS, value);
+    if (!value[0] || value[10:8] != 2) env.error($sformatf("slot 24 status %h", value));
+
+    // only the owner page sees the binding
+    for (int d = 1; d < 8; d++) begin
+      env.apb.write(d, REG_ARG_SLOT, 32'd24);
+      env.apb.read(d, REG_SLOT_STATUS, value);
+      if (d == 2 && (!value[0] || value[10:8] != 2))
+        env.error($sformatf("owner page sees slot 24 as %h", value));
+      if (d != 2 && value != 0) env.error($sformatf("page %0d sees slot 24 as %h", d, value));
+    end
+    env.apb.read(0, REG_PORT_WEIGHT_2, value);
+    if (value != 3) env.error($sformatf("port 2 weight %0d", value));
+    make_pool(24, 4);
+    for (int s = 20; s < 25; s++) begin
+      void'(env.read(s % 4, s, s == 24 ? pools[24][0] : region(s, 0), 0));
+      void'(env.write((s + 1) % 4, s, s == 24 ? pools[24][1] : region(s, 1), 0));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_release_rebind_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int open_requests;
+    env.setup_slot(12, 3, 1, 1, 1);
+    env.setup_slot(13, 3);
+    make_pool(12, 16);
+    make_pool(13, 4);
+    env.ddr.read_latency  = 100;
+    env.ddr.write_latency = 60;
+    for (int i = 0; i < 16; i++) begin
+      void'(env.read(i % 2, 12, pools[12][i], i % 3));
+      if (i % 2 == 0) void'(env.write(1 - i % 2, 12, pools[12][i], i % 3));
+      void'(env.read(2, 13, pick_line(13), i % 3));
+    end
+    env.cycles(30);
+    open_requests = env.sb.open_for_slot(12);
+    $display("top_release_rebind: %0d requests of slot 12 open at the release", open_requests);
+    if (open_requests < 8) env.error("too few requests queued for the release");
+    env.release_slot(12, 3);
+    env.wait_idle();
+    env.sb.resolve();
+    env.sb.unfuzz_slot(12);
+
+    // the new owner sees nothing of the old one
+    env.setup_slot(12, 5);
+    for (int i = 0; i < 4; i++) void'(env.read(i, 12, pools[12][i], 0));
+    void'(env.write(0, 12, region(12, 100), 1));
+    void'(env.read(1, 12, region(12, 100), 1, 10));
+    finish();
+  endtask
+endclass
+
+class smie_refused_between_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.bind_slot(3, 1);
+    make_pool(1, 8);
+    for (int i = 0; i < 8; i++) begin
+      smie_line_addr_t line = pools[1][i];
+      void'(env.write(i % 4, 1, line, 0));
+      void'(env.write((i + 1) % 4, 9, line, 0, 1));
+      void'(env.write((i + 2) % 4, 3, line, 0, 1, 64'hf0));
+      void'(env.read((i + 3) % 4, 9, line, 0, 1));
+      void'(env.read((i + 1) % 4, 1, line, 1, 3));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_release_busy_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    longint start;
+    env.setup_slot(7, 2, 3, 8, 4);
+    env.setup_slot(8, 2);
+    make_pool(7, 32);
+    make_pool(8, 8);
+    env.ddr.read_latency = 80;
+    traffic(2, 600, '{7}, 40, 10, 4, 0);
+    traffic(3, 200, '{8}, 40, 0, 4, 1);
+    env.cycles(150);
+    start = env.ctl.cycle;
+    env.release_slot(7, 2);
+    $display("top_release_busy: release took %0d cycles with the master still issuing",
+             env.ctl.cycle - start);
+    env.cycles(8);
+    env.sb.unfuzz_slot(7);
+    finish();
+    if (env.sb.refusals == 0) env.error("no request of the released slot was refused");
+  endtask
+endclass
+
+class smie_pwrite_progress_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    longint others_done;
+    for (int s = 1; s < 5; s++) begin
+      env.setup_slot(s, s);
+      make_pool(s, 64);
+    end
+    env.ddr.read_latency  = 120;
+    env.ddr.write_latency = 120;
+    traffic(0, 150, '{1}, 100, 100, 4, 0);
+    for (int p = 1; p < 4; p++) traffic(p, 800, '{p + 1}, 50, 0, 8, 0);
+    while (!(env.agents[1].idle_now() && env.agents[2].idle_now() && env.agents[3].idle_now()) &&
+           env.ctl.cycle - env.sb.last_progress < longint'(env.hang_limit))
+      env.cycles(1);
+    others_done = env.sb.port_answers[0];
+    $display(
+        "top_pwrite_progress: %0d of 150 partial writes answered while the other ports saturated",
+        others_done);
+    if (others_done < 40) env.error("partial writes starved");
+    finish();
+  endtask
+endclass
+
+class smie_reset_mid_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[$] = '{1, 2, 3, 4};
+    smie_blk_t k1[int], k2[int];
+    foreach (slots[i]) begin
+      k1[slots[i]] = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      k2[slots[i]] = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      env.bind_slot(slots[i], 1 + i);
+      env.load_key(slots[i], k1[slots[i]], k2[slots[i]]);
+      make_pool(slots[i], 16);
+    end
+    env.ddr.read_latency = 60;
+    env.ddr.jitter = 40;
+    for (int p = 0; p < 4; p++) traffic(p, 300, slots, 50, 15, 4, 1);
+    env.cycles(700);
+    env.reset_mid(5);
+    env.cycles(2);
+
+    // the first accesses after reset wait on ready
+    void'(env.read(0, 1, pools[1][0], 0));
+    void'(env.write(1, 2, pools[2][0], 0));
+    env.wait_idle();
+    foreach (slots[i]) begin
+      env.bind_slot(slots[i], 1 + i);
+      env.load_key(slots[i], k1[slots[i]], k2[slots[i]]);
+    end
+    for (int p = 0; p < 4; p++) traffic(p, 150, slots, 50, 15, 4, 1);
+    finish();
+  endtask
+endclass
+
+class smie_first_cycle_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    bit [31:0] value;
+    longint released;
+    bit ready_in_reset = 1'b0;
+    longint apb_done;
+
+    // readiness while in reset
+    @(posedge env.ctl.clk);
+    #1;
+    env.ctl.rst_n = 1'b0;
+    repeat (6) begin
+      @(negedge env.ctl.clk);
+      for (int p = 0; p < 4; p++)
+      if (env.up_vif[p].arready === 1'b1 || env.up_vif[p].awready === 1'b1 || env.up_vif[p].wready === 1'b1)
+        ready_in_reset = 1'b1;
+      if (env.apb.vif.pready === 1'b1) ready_in_reset = 1'b1;
+    end
+    if (ready_in_reset) env.error("a port is ready while in reset");
+    @(posedge env.ctl.clk);
+    #1;
+    env.ctl.rst_n = 1'b1;
+    released = env.ctl.cycle;
+    for (int p = 0; p < 4; p++) begin
+      env.agents[p].first_ar_hs = -1;
+      env.agents[p].first_aw_hs = -1;
+      env.agents[p].first_w_hs  = -1;
+      void'(env.read(p, p, region(p, 0), p));
+      void'(env.write(p, p, region(p, 1), p));
+    end
+    env.apb.read(0, REG_ID, value);
+    apb_done = env.ctl.cycle;
+    if (value != ID_VALUE) env.error($sformatf("id register %h", value));
+    env.wait_idle();
+    for (int p = 0; p < 4; p++) begin
+      $display("top_first_cycle: port %0d first AR at +%0d, AW at +%0d, W at +%0d cycles", p,
+               env.agents[p].first_ar_hs - released, env.agents[p].first_aw_hs - released,
+               env.agents[p].first_w_hs - released);
+      if (env.agents[p].first_ar_hs - released < 64) env.error("AR accepted during zeroization");
+      if (env.agents[p].first_aw_hs - released < 64) env.error("AW accepted during zeroization");
+    end
+    $display("top_first_cycle: first APB access done at +%0d cycles", apb_done - released);
+
+    env.setup_slot(1, 1);
+    make_pool(1, 4);
+    for (int p = 0; p < 4; p++) begin
+      void'(env.read(p, 1, pools[1][p], 0));
+      void'(env.write(p, 1, region(1, 50 + p), 0));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_dn_error_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    env.setup_slot(1, 1);
+    env.setup_slot(2, 2);
+    make_pool(1, 16);
+    make_pool(2, 8);
+    for (int i = 0; i < 3; i++) begin
+      env.ddr.rd_error_lines[pools[1][i]] = 1;
+      env.sb.dn_rd_error[pools[1][i]] = 1'b1;
+    end
+    for (int i = 4; i < 6; i++) begin
+      env.ddr.wr_error_lines[pools[1][i]] = 1;
+      env.sb.dn_wr_error[pools[1][i]] = 1'b1;
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (i < 4) void'(env.read(i % 4, 1, pools[1][i], 0));
+      else void'(env.write(i % 4, 1, pools[1][i], 0));
+      void'(env.read((i + 1) % 4, 2, pick_line(2), 1));
+    end
+    finish();
+  endtask
+endclass
+
+class smie_throughput_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  task run();
+    real rate;
+    longint span;
+    for (int s = 1; s < 9; s++) begin
+      env.setup_slot(s, s % 8, 4, 24, 12);
+      make_pool(s, 1024);
+    end
+    env.ddr.read_latency = 120;
+    env.ddr.write_latency = 120;
+    env.ddr.jitter = 0;
+    env.ddr.out_of_order = 1'b0;
+    back_pressure(100, 100);
+    env.sb.first_arrival = -1;
+    env.sb.arrivals = 0;
+    env.sb.turnaround_count = '{0, 0};
+    env.sb.turnaround_sum = '{0, 0};
+    env.sb.turnaround_max = '{0, 0};
+    for (int p = 0; p < 4; p++) traffic(p, 5000, '{2 * p + 1, 2 * p + 2}, 50, 0, 32, 0);
+    env.wait_idle();
+    span = env.sb.last_answer - env.sb.first_arrival + 1;
+    $display("top_throughput: requests accepted at %0.3f per cycle",
+             real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1));
+    rate = 20000.0 / real'(span);
+    $display("top_throughput: 20000 lines in %0d cycles, %0.3f lines per cycle (target 0.95)",
+             span, rate);
+    $display("top_throughput: downstream peak %0d reads and %0d writes in flight",
+             env.ddr.max_rd_inflight, env.ddr.max_wr_inflight);
+    env.print_turnaround("top_throughput");
+    if (rate < 0.95) env.error($sformatf("throughput %0.3f below 0.95 lines per cycle", rate));
+    finish();
+  endtask
+endclass
+
+class smie_latency_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  function void figures(string label, int limit);
+    longint worst = 0;
+    real sum = 0;
+    foreach (env.sb.latency[i]) begin
+      if (env.sb.latency[i] > worst) worst = env.sb.latency[i];
+      sum += real'(env.sb.latency[i]);
+    end
+    if (env.sb.latency.size() == 0) begin
+      env.error($sformatf("%s: no reads measured", label));
+      return;
+    end
+    $display("top_latency: %s, %0d reads, worst %0d cycles, mean %0.1f (target at most %0d)",
+             label, env.sb.latency.size(), worst, sum / env.sb.latency.size(), limit);
+    if (worst > longint'(limit))
+      env.error($sformatf("%s latency %0d above %0d", label, worst, limit));
+  endfunction
+
+  task run();
+    int  slots[4][$];
+    real load;
+    env.ddr.read_latency = 120;
+    env.ddr.write_latency = 120;
+    env.ddr.jitter = 0;
+    env.ddr.out_of_order = 1'b0;
+    back_pressure(100, 100);
+
+    // unloaded, one read at a time
+    env.setup_slot(1, 1);
+    make_pool(1, 64);
+    env.ddr.r_hs_cycle.delete();
+    env.sb.measure_latency = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      smie_axi_item item = env.read(i % 4, 1, pools[1][i], i % 3);
+      while (!item.resp_done) env.cycles(1);
+      env.cycles(3);
+    end
+    figures("unloaded", 26);
+
+    // about 90% load, three slots of different weights per port sharing ids
+    env.sb.measure_latency = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        int s = 10 + 3 * p + k;
+        env.setup_slot(s, 1 + p, k == 0 ? 1 : (k == 1 ? 3 : 7), 24, 12);
+        make_pool(s, 256);
+        slots[p].push_back(s);
+      end
+    end
+    env.wait_idle();
+    env.ddr.r_hs_cycle.delete();
+    env.sb.latency.delete();
+    env.sb.measure_latency = 1'b1;
+    env.sb.turnaround_count = '{0, 0};
+    env.sb.turnaround_sum = '{0, 0};
+    env.sb.turnaround_max = '{0, 0};
+    env.sb.first_arrival = -1;
+    env.sb.arrivals = 0;
+    // each port offers 0.225 lines per cycle at random times
+    for (int p = 0; p < 4; p++) begin
+      real due = real'(env.ctl.cycle + 4);
+      for (int i = 0; i < 2000; i++) begin
+        smie_axi_item item;
+        int slot = slots[p][$urandom_range(2)];
+        due += 80.0 / 9.0 * real'($urandom_range(1000)) / 1000.0;
+        if ($urandom_range(1) != 0) item = env.write(p, slot, pick_line(slot), $urandom_range(3));
+        else item = env.read(p, slot, pick_line(slot), $urandom_range(3));
+        item.not_before = longint'(due);
+      end
+    end
+    env.wait_idle();
+    for (int p = 0; p < 4; p++)
+      $display(
+          "top_latency: port %0d %0d reads until +%0d, %0d writes until +%0d",
+          p,
+          env.sb.port_arrivals[p][0],
+          env.sb.port_last_arrival[p][0] - env.sb.first_arrival,
+          env.sb.port_arrivals[p][1],
+          env.sb.port_last_arrival[p][1] - env.sb.first_arrival
+      );
+    env.print_turnaround("top_latency");
+    load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
+    $display("top_latency: offered load %0.2f lines per cycle", load);
+
+    // the engine must accept the load for the figure to count
+    if (load < 0.88)
+      env.error($sformatf("load of %0.2f lines per cycle accepted, 0.9 offered", load));
+    figures("90% load", 40);
+    finish();
+  endtask
+endclass
+
+class smie_maint_cmds_test extends smie_top_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    bit [31:0] value;
+    int status;
+    int result;
+    env.setup_slot(1, 2);
+    make_pool(1, 4);
+
+    env.apb.read(0, REG_CONFIG, value);
+    if (value[0] != env.has_search || value[1] != env.has_scrub)
+      env.error($sformatf(
+                "config %h, build has search %0d scrub %0d", value, env.has_search, env.has_scrub));
+    for (int d = 0; d < 8; d++) begin
+      env.apb.read(d, REG_ID, value);
+      if (value != ID_VALUE) env.error($sformatf("page %0d id %h", d, value));
+    end
+
+    // init, correction and scrub answer unsupported for now
+    env.apb.init_range(2, 1, {region(1, 64), 6'b0}, 16, status);
+    if (status != int'(STATUS_UNSUPPORTED)) env.error($sformatf("init_range status %0d", status));
+    env.apb.correct(2, 1, {pools[1][0], 6'b0}, 2, status, result);
+    if (status != int'(STATUS_UNSUPPORTED) || result != int'(CORRECT_UNSUPPORTED))
+      env.error($sformatf("correct status %0d result %0d", status, result));
+    env.apb.scrub_region(2, 1, {pools[1][0], 6'b0}, 4, status);
+    if (status != int'(STATUS_UNSUPPORTED)) env.error($sformatf("scrub_region status %0d", status));
+
+    // a command naming a slot of another domain is refused
+    env.load_key(1, '1, '1, 5);
+    env.release_slot(1, 6);
+    env.apb.command(2, int'(CMD_NONE), status);
+    if (status != int'(STATUS_BAD_ARG)) env.error($sformatf("opcode 0 status %0d", status));
+
+    // keys never read back
+    env.apb.read(2, REG_KEY1_0, value);
+    if (value != 0) env.error("key register reads back");
+    for (int i = 0; i < 4; i++) void'(env.read(i, 1, pools[1][i], 0));
+    finish();
+  endtask
+endclass
+
+class smie_tests;
+  static function smie_test create(string name);
+    smie_random_mixed_test mixed;
+    case (name)
+      "model_vectors": begin
+        smie_model_vectors_test t = new(name);
+        return t;
+      end
+      "top_port0", "top_port1", "top_port2", "top_port3": begin
+        smie_port_alone_test t = new(name, int'(name[8]) - 48);
+        return t;
+      end
+      "top_random_mixed": begin
+        mixed = new(name);
+        return mixed;
+      end
+      "top_random_init": begin
+        mixed = new(name);
+        mixed.upstream_pct = 50;
+        mixed.downstream_pct = 60;
+        return mixed;
+      end
+      "top_read_after_write": begin
+        smie_read_after_write_test t = new(name);
+        return t;
+      end
+      "top_read_behind_write": begin
+        smie_read_behind_write_test t = new(name);
+        return t;
+      end
+      "top_bit_flip": begin
+        smie_bit_flip_test t = new(name);
+        return t;
+      end
+      "top_fault_overflow": begin
+        smie_fault_overflow_test t = new(name);
+        return t;
+      end
+      "top_unbound_slot": begin
+        smie_unbound_slot_test t = new(name);
+        return t;
+      end
+      "top_burst": begin
+        smie_burst_test t = new(name);
+        return t;
+      end
+      "top_key_reload": begin
+        smie_key_reload_test t = new(name);
+        return t;
+      end
+      "top_partial_write": begin
+        smie_partial_write_test t = new(name);
+        return t;
+      end
+      "top_w_dep_read": begin
+        smie_w_dep_test t = new(name);
+        return t;
+      end
+      "top_unbound_first_cycle": begin
+        smie_unbound_first_cycle_test t = new(name);
+        return t;
+      end
+      "top_bind_refused": begin
+        smie_bind_refused_test t = new(name);
+        return t;
+      end
+      "top_release_rebind": begin
+        smie_release_rebind_test t = new(name);
+        return t;
+      end
+      "top_refused_between": begin
+        smie_refused_between_test t = new(name);
+        return t;
+      end
+      "top_release_busy": begin
+        smie_release_busy_test t = new(name);
+        return t;
+      end
+      "top_pwrite_progress": begin
+        smie_pwrite_progress_test t = new(name);
+        return t;
+      end
+      "top_reset_mid": begin
+        smie_reset_mid_test t = new(name);
+        return t;
+      end
+      "top_first_cycle": begin
+        smie_first_cycle_test t = new(name);
+        return t;
+      end
+      "top_dn_error": begin
+        smie_dn_error_test t = new(name);
+        return t;
+      end
+      "top_maint_cmds": begin
+        smie_maint_cmds_test t = new(name);
+        return t;
+      end
+      "top_throughput": begin
+        smie_throughput_test t = new(name);
+        return t;
+      end
+      "top_latency": begin
+        smie_latency_test t = new(name);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass

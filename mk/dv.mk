@@ -1,0 +1,46 @@
+DV_BUILD = $(BUILD)/dv
+DV_RTL_F ?= $(RTL_F)
+DV_TB_F := dv/tb/smie_tb.f
+DV_CHK_ARGS = $(if $(wildcard $(CHK_F)),-f $(CHK_F))
+DV_SRCS = $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+
+# every top-level test with its seed, run on the default build
+DV_TESTS := model_vectors:1 \
+  top_port0:11 top_port1:12 top_port2:13 top_port3:14 \
+  top_random_mixed:21 top_random_init:22 \
+  top_read_after_write:31 top_read_behind_write:32 top_bit_flip:33 top_fault_overflow:34 \
+  top_unbound_slot:35 top_burst:36 top_key_reload:37 top_partial_write:38 top_w_dep_read:39 \
+  top_unbound_first_cycle:40 top_bind_refused:41 top_release_rebind:42 top_refused_between:43 \
+  top_release_busy:44 top_pwrite_progress:45 top_reset_mid:46 top_first_cycle:47 top_dn_error:48 \
+  top_maint_cmds:49 \
+  top_throughput:51 top_latency:52
+
+# the minimal build runs the data path tests again
+DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
+  top_key_reload:65 top_reset_mid:66 top_first_cycle:67
+
+.PHONY: tb-build test-top
+
+# warnings do not stop the test build, because the lint target owns them
+$(DV_BUILD)/%/smie_tb: $(DV_SRCS)
+	@mkdir -p $(DV_BUILD)/$*
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps \
+	  -f $(DV_RTL_F) $(DV_CHK_ARGS) -Idv/tb -f $(DV_TB_F) --top-module smie_tb_top $(PARAMS_$*) \
+	  --Mdir $(DV_BUILD)/$*/obj -o ../smie_tb
+
+tb-build: $(DV_BUILD)/default/smie_tb $(DV_BUILD)/minimal/smie_tb
+
+# one line per test, then the totals. A test without a PASS line has failed
+test-top: tb-build
+	@mkdir -p $(DV_BUILD)/logs
+	@rm -f $(DV_BUILD)/logs/*.log
+	@( for t in $(DV_TESTS); do echo "default $${t%%:*} $${t##*:}"; done; \
+	   for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done ) | \
+	  xargs -P $(JOBS) -L 1 sh -c 'log=$(DV_BUILD)/logs/$$0_$$1.log; \
+	    $(DV_BUILD)/$$0/smie_tb +TEST=$$1 +SEED=$$2 +verilator+seed+$$2 \
+	      +verilator+rand+reset+2 >$$log 2>&1; \
+	    if grep -q "^PASS $$1" $$log; then echo "PASS $$0 $$1"; else echo "FAIL $$0 $$1 (log $$log)"; fi; \
+	    grep -h "^$$1:\|^top_[a-z_]*:" $$log | sed "s/^/  /"; true' | tee $(DV_BUILD)/logs/summary.txt
+	@pass=$$(grep -c '^PASS' $(DV_BUILD)/logs/summary.txt); fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/summary.txt); \
+	  echo "$$pass passed, $$fail failed"; test $$fail -eq 0
