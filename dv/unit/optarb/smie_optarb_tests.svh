@@ -1,0 +1,380 @@
+// directed and random tests, included into the testbench module
+
+task automatic expect_order(int ids[$], string what);
+  for (int i = 1; i < ids.size(); i++) begin
+    if (!reqs[ids[i]].picked || !reqs[ids[i-1]].picked ||
+        reqs[ids[i]].t_pick <= reqs[ids[i-1]].t_pick) begin
+      fail($sformatf("%s: request %0d not picked after request %0d", what, ids[i], ids[i-1]));
+    end
+  end
+endtask
+
+function automatic real share(longint part, longint whole);
+  return (whole == 0) ? 0.0 : real'(part) / real'(whole);
+endfunction
+
+// mixed traffic with hazards, shared ids, small caps and slot changes
+task automatic test_random();
+  int slot_pool[6] = '{1, 2, 3, 4, 5, 6};
+  cpl_max = 80;
+  credit_rate = 3;
+  slot_max_rd[2] = 3;
+  slot_max_wr[2] = 2;
+  slot_max_rd[3] = 1;
+  slot_max_wr[3] = 1;
+  slot_usable[7] = 1'b0;
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 40;
+    cfg[s].backlog = 12;
+    cfg[s].slots = '{slot_pool[s], slot_pool[s+1], 7};
+    cfg[s].line_pool = 24;
+    cfg[s].id_pool = 3;
+    src_weight[s] = WEIGHT_W'(s + 1);
+  end
+  for (int i = 0; i < 8000; i++) begin
+    step();
+    if ($urandom_range(199) == 0) begin
+      int t;
+      t = $urandom_range(6, 1);
+      slot_hold[t] = !slot_hold[t];
+    end
+    tweak_block = ($urandom_range(49) == 0);
+    if (i % 1500 == 700) begin
+      slot_closing[6] = 1'b1;
+      slot_usable[6]  = 1'b0;
+    end
+    if (i % 1500 == 1100) begin
+      slot_closing[6] = 1'b0;
+      slot_usable[6] = 1'b1;
+      slot_gen[6] = slot_gen[6] + 1'b1;
+    end
+  end
+  slot_hold   = '0;
+  tweak_block = 1'b0;
+  drain(20000);
+endtask
+
+// same-line chain across sources and kinds, consecutive merges
+task automatic test_same_line();
+  int ids[$];
+  longint line;
+  line = 64'h3_1234_5678;
+  cpl_min = 40;
+  cpl_max = 40;
+  ids.push_back(add_request(0, OP_WRITE, 1, line, 1));
+  ids.push_back(add_request(1, OP_READ, 2, line, 1));
+  ids.push_back(add_request(2, OP_PWRITE, 3, line, 1));
+  ids.push_back(add_request(4, OP_INIT, 4, line, 0));
+  step();
+  ids.push_back(add_request(3, OP_READ, 5, line, 2));
+  step();
+  ids.push_back(add_request(3, OP_WRITE, 5, line, 2));
+  ids.push_back(add_request(0, OP_READ, 1, line + 1, 3));
+  step();
+  ids.push_back(add_request(1, OP_READ, 2, line, 4));
+  drain(3000);
+  expect_order('{ids[0], ids[1], ids[2], ids[3], ids[4], ids[5], ids[7]}, "same line");
+  for (int i = 1; i < 6; i++) begin
+    if (reqs[ids[i]].t_pick <= reqs[ids[i-1]].t_cpl) begin
+      fail($sformatf("request %0d picked before its predecessor completed", ids[i]));
+    end
+  end
+  if (reqs[ids[6]].t_pick >= reqs[ids[1]].t_pick) begin
+    fail("a different line waited behind the chain");
+  end
+endtask
+
+// same id over slots of different weight
+task automatic test_same_id();
+  int reads [$];
+  int writes[$];
+  slot_weight[10] = WEIGHT_W'(1);
+  slot_weight[11] = WEIGHT_W'(8);
+  cpl_min = 10;
+  cpl_max = 50;
+  for (int i = 0; i < 24; i++) begin
+    reads.push_back(add_request(1, OP_READ, (i % 3 == 0) ? 10 : 11, 64'h100 + i, 7));
+    if (i % 4 == 0) writes.push_back(add_request(1, OP_WRITE, 11 - (i % 2), 64'h200 + i, 7));
+    step();
+  end
+  drain(4000);
+  expect_order(reads, "same id reads");
+  expect_order(writes, "same id writes");
+endtask
+
+// a refusal between a write and a read of the same line keeps its place
+task automatic test_refuse_chain();
+  int write_id;
+  int refused_id;
+  int read_id;
+  longint line;
+  line = 64'h77_0000;
+  slot_usable[40] = 1'b0;
+  cpl_min = 300;
+  cpl_max = 300;
+  write_id = add_request(0, OP_WRITE, 5, line, 1);
+  step();
+  refused_id = add_request(1, OP_READ, 40, line, 1);
+  step();
+  read_id = add_request(2, OP_READ, 5, line, 1);
+  run_cycles(200);
+  if (reqs[refused_id].picked) fail("refusal overtook the same-line write");
+  if (reqs[read_id].picked) fail("read overtook the same-line write");
+  cpl_min = 5;
+  cpl_max = 5;
+  drain(2000);
+  if (!reqs[refused_id].refused) fail("request on an unusable slot was not refused");
+  if (reqs[refused_id].t_pick <= reqs[write_id].t_cpl) fail("refusal before write completed");
+  if (reqs[read_id].t_pick <= reqs[refused_id].t_cpl) fail("read before refusal completed");
+endtask
+
+// a refusal waits for its older same-id request
+task automatic test_refuse_id();
+  int held_id;
+  int refused_id;
+  slot_usable[40] = 1'b0;
+  slot_hold[5] = 1'b1;
+  held_id = add_request(0, OP_READ, 5, 64'h10, 9);
+  step();
+  refused_id = add_request(0, OP_READ, 40, 64'h20, 9);
+  run_cycles(200);
+  if (reqs[refused_id].picked) fail("refusal overtook an older same-id read");
+  slot_hold[5] = 1'b0;
+  drain(2000);
+  expect_order('{held_id, refused_id}, "same id refusal");
+endtask
+
+// partial writes keep their share against a saturating stream of cost-1 reads
+task automatic test_pwrite_meter();
+  longint total;
+  credit_rate = 1;
+  cpl_min = 10;
+  cpl_max = 30;
+  done_max = 10;
+  for (int t = 0; t < NUM_SLOTS; t++) begin
+    slot_max_rd[t] = CAP_W'(255);
+    slot_max_wr[t] = CAP_W'(255);
+  end
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 100;
+    cfg[s].backlog = 20;
+    cfg[s].slots = '{2 * s + 1, 2 * s + 2};
+    cfg[s].kinds = (s == 0) ? '{OP_PWRITE} : '{OP_READ};
+  end
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(8000);
+  stat_on = 1'b0;
+  total   = 0;
+  for (int s = 0; s < NUM_SRCS; s++) total += src_cost[s];
+  $display("  pwrite_meter: %0d mac slots in 8000 cycles, partial-write share %0.3f", total, share(
+           src_cost[0], total));
+  if (share(src_cost[0], total) < 0.9 * 0.25) fail("partial writes starved");
+  if (total < 7000) fail("mac slots left idle under saturation");
+  drain(20000);
+endtask
+
+// continuous traffic to a closing slot does not hold its release
+task automatic test_release_live();
+  int blocker_id;
+  int late_id;
+  int live_seen;
+  cpl_min = 5;
+  cpl_max = 40;
+  query_slot = SLOT_W'(20);
+  cfg[0].enable = 1'b1;
+  cfg[0].rate = 100;
+  cfg[0].slots = '{20};
+  cfg[1].enable = 1'b1;
+  cfg[1].rate = 100;
+  cfg[1].slots = '{20, 21};
+  run_cycles(400);
+  if (!slot_live) fail("slot with traffic not reported live");
+  slot_closing[20] = 1'b1;
+  slot_usable[20] = 1'b0;
+  blocker_id = add_request(2, OP_WRITE, 21, 64'h5555, 3);
+  wait_picked(blocker_id, 100);
+  delay_completion(blocker_id, 800);
+  late_id   = add_request(3, OP_READ, 20, 64'h5555, 3);
+  live_seen = -1;
+  for (int i = 0; i < 600; i++) begin
+    step();
+    if (!slot_live && live_seen < 0) live_seen = i;
+  end
+  if (live_seen < 0) fail("release never saw the slot idle under continuous traffic");
+  else $display("  release_live: slot idle %0d cycles after closing", live_seen);
+  if (reqs[late_id].picked) fail("request behind the long write was picked early");
+  slot_closing[20] = 1'b0;
+  slot_usable[20] = 1'b1;
+  slot_gen[20] = slot_gen[20] + 1'b1;
+  drain(5000);
+  if (!reqs[late_id].refused) fail("request merged while closing was granted after rebind");
+endtask
+
+// table full: the merge waits and nothing is lost
+task automatic test_table_full();
+  int ids[$];
+  completions_on = 1'b0;
+  trk_share = 1'b1;
+  for (int i = 0; i < 320; i++) begin
+    ids.push_back(add_request(
+                  i % NUM_PORTS, (i % 2) ? OP_READ : OP_WRITE, (i % 8) + 1, 64'h9000 + i, i % 16));
+    if (i % 2) step();
+  end
+  run_cycles(800);
+  if (max_live != NUM_OPS) fail($sformatf("table held at most %0d operations", max_live));
+  if (live_count != NUM_OPS) fail($sformatf("%0d operations live while full", live_count));
+  drain(20000);
+endtask
+
+// shares of mac slots by source weight and slot weight
+task automatic test_drr_shares();
+  longint total;
+  longint source1;
+  int weights[NUM_SRCS] = '{1, 2, 3, 4, 2};
+  int slot_weights[3] = '{1, 2, 5};
+  credit_rate = 1;
+  cpl_min = 5;
+  cpl_max = 20;
+  done_max = 10;
+  for (int t = 0; t < NUM_SLOTS; t++) begin
+    slot_max_rd[t] = CAP_W'(255);
+    slot_max_wr[t] = CAP_W'(255);
+  end
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 100;
+    cfg[s].backlog = 24;
+    cfg[s].id_pool = -1;
+    cfg[s].slots = '{3 * s + 12, 3 * s + 13, 3 * s + 14};
+    if (s == SRC_MAINT) cfg[s].kinds = '{OP_INIT, OP_SCRUB, OP_WBACK};
+    src_weight[s] = WEIGHT_W'(weights[s]);
+  end
+  for (int i = 0; i < 3; i++) slot_weight[15+i] = WEIGHT_W'(slot_weights[i]);
+  run_cycles(2000);
+  stat_on = 1'b1;
+  run_cycles(12000);
+  stat_on = 1'b0;
+  total   = 0;
+  for (int s = 0; s < NUM_SRCS; s++) total += src_cost[s];
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    real expected;
+    expected = real'(weights[s]) / 12.0;
+    $display("  drr_shares: source %0d share %0.3f, weight share %0.3f", s, share(
+             src_cost[s], total), expected);
+    if (share(
+            src_cost[s], total
+        ) < 0.9 * expected || share(
+            src_cost[s], total
+        ) > 1.1 * expected) begin
+      fail($sformatf("source %0d share off its weight", s));
+    end
+  end
+  source1 = src_cost[1];
+  for (int i = 0; i < 3; i++) begin
+    real expected;
+    expected = real'(slot_weights[i]) / 8.0;
+    $display("  drr_shares: source 1 slot %0d share %0.3f, weight share %0.3f", 15 + i, share(
+             slot_cost[1][15+i], source1), expected);
+    if (share(
+            slot_cost[1][15+i], source1
+        ) < 0.85 * expected || share(
+            slot_cost[1][15+i], source1
+        ) > 1.15 * expected) begin
+      fail($sformatf("slot %0d share off its weight", 15 + i));
+    end
+  end
+  if (total < 11000) fail("mac slots left idle under saturation");
+  drain(20000);
+endtask
+
+// tight caps and slow credits
+task automatic test_caps_credits();
+  credit_rate = 7;
+  done_max = 80;
+  for (int t = 1; t <= 4; t++) begin
+    slot_max_rd[t] = CAP_W'(2);
+    slot_max_wr[t] = CAP_W'(1);
+  end
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 80;
+    cfg[s].backlog = 16;
+    cfg[s].slots = '{1, 2, 3, 4};
+    cfg[s].line_pool = 0;
+  end
+  run_cycles(6000);
+  drain(20000);
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    if (kind_count[s][OP_READ] + kind_count[s][OP_WRITE] + kind_count[s][OP_INIT] == 0) begin
+      fail($sformatf("source %0d made no progress", s));
+    end
+  end
+endtask
+
+// one slot per port still fills every mac slot
+task automatic test_port_rate();
+  longint total;
+  credit_rate = 1;
+  cpl_min = 40;
+  cpl_max = 60;
+  done_max = 20;
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 100;
+    cfg[s].backlog = 8;
+    cfg[s].id_pool = -1;
+    cfg[s].slots = '{s + 1};
+    cfg[s].kinds = '{OP_READ, OP_WRITE};
+  end
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(5000);
+  stat_on = 1'b0;
+  total   = 0;
+  for (int s = 0; s < NUM_SRCS; s++) total += src_cost[s];
+  $display("  port_rate: %0d mac slots in 5000 cycles", total);
+  if (total < 4750) fail("fewer than 0.95 grants per cycle with one slot per port");
+  drain(20000);
+endtask
+
+// unloaded delays through merge, pick and wake
+task automatic test_latency();
+  int first_id;
+  int second_id;
+  int merge_to_grant;
+  int cpl_to_grant;
+  cpl_min  = 30;
+  cpl_max  = 30;
+  first_id = add_request(0, OP_READ, 1, 64'h4000, 1);
+  step();
+  second_id = add_request(1, OP_WRITE, 2, 64'h4000, 1);
+  drain(500);
+  merge_to_grant = int'(reqs[first_id].t_pick - reqs[first_id].t_merge);
+  cpl_to_grant   = int'(reqs[second_id].t_pick - reqs[first_id].t_cpl);
+  $display("  latency: merge to grant %0d cycles, completion to successor grant %0d cycles",
+           merge_to_grant, cpl_to_grant);
+  if (merge_to_grant > MERGE_TO_GRANT_MAX) fail("merge to grant slower than the pipeline depth");
+  if (cpl_to_grant > CPL_TO_GRANT_MAX)
+    fail("completion to successor grant slower than the pipeline");
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "random": test_random();
+    "same_line": test_same_line();
+    "same_id": test_same_id();
+    "refuse_chain": test_refuse_chain();
+    "refuse_id": test_refuse_id();
+    "pwrite_meter": test_pwrite_meter();
+    "release_live": test_release_live();
+    "table_full": test_table_full();
+    "drr_shares": test_drr_shares();
+    "caps_credits": test_caps_credits();
+    "latency": test_latency();
+    "port_rate": test_port_rate();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

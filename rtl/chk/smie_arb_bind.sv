@@ -1,0 +1,1 @@
+bind smie_arb smie_arb_chk u_arb_chk (.*);
