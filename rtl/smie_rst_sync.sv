@@ -6,17 +6,27 @@ module smie_rst_sync #(
   output logic rst_sync_n
 );
 
-  logic [STAGES-1:0] sync_q;
+  logic [STAGES-2:0] chain_q;
+  logic              release_q;
 
   // assert at once, release after STAGES clock edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= '0;
+      chain_q <= '0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      chain_q <= (STAGES - 1)'({chain_q, 1'b1});
     end
   end
 
-  assign rst_sync_n = sync_q[STAGES-1];
+  // kept apart from the chain so that only this flop drives reset pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= chain_q[STAGES-2];
+    end
+  end
+
+  assign rst_sync_n = release_q;
 
 endmodule

@@ -1,0 +1,194 @@
+// the checker reads only some fields of the bundles it observes
+/* verilator lint_off UNUSEDSIGNAL */
+module smie_top_chk
+  import smie_pkg::*;
+(
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 keystore_top_ready,
+
+  // upstream handshakes
+  input logic [NUM_PORTS-1:0]                 s_axi_awvalid,
+  input logic [NUM_PORTS-1:0]                 s_axi_awready,
+  input logic [NUM_PORTS-1:0]                 s_axi_wready,
+  input logic [NUM_PORTS-1:0]                 s_axi_bvalid,
+  input logic [NUM_PORTS-1:0]                 s_axi_bready,
+  input logic [NUM_PORTS-1:0][ID_W-1:0]       s_axi_bid,
+  input logic [NUM_PORTS-1:0]                 s_axi_arvalid,
+  input logic [NUM_PORTS-1:0]                 s_axi_arready,
+  input logic [NUM_PORTS-1:0]                 s_axi_rvalid,
+  input logic [NUM_PORTS-1:0]                 s_axi_rready,
+  input logic [NUM_PORTS-1:0]                 s_axi_rlast,
+  input logic [NUM_PORTS-1:0][ID_W-1:0]       s_axi_rid,
+  input logic [NUM_PORTS-1:0][RESP_W-1:0]     s_axi_rresp,
+  input logic [NUM_PORTS-1:0][DATA_W-1:0]     s_axi_rdata,
+
+  // downstream handshakes
+  input logic                                 m_axi_arvalid,
+  input logic                                 m_axi_arready,
+  input logic                                 m_axi_rvalid,
+  input logic                                 m_axi_rready,
+  input logic                                 m_axi_awvalid,
+  input logic                                 m_axi_awready,
+  input logic                                 m_axi_bvalid,
+  input logic                                 m_axi_bready,
+  input logic                                 pready,
+
+  // verdicts and releases
+  input logic                                 mac_out_valid,
+  input smie_mac_out_t                        mac_out,
+  input logic [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
+  input smie_rsp_t                            rverify_ingress_r,
+  input logic [NUM_SLOTS-1:0][GEN_W-1:0]      keystore_slot_gen
+);
+
+  localparam int unsigned CNT_W = 10;
+
+  // outstanding upstream transactions per port
+  logic [NUM_PORTS-1:0][CNT_W-1:0] rd_open_q;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] wr_open_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic ar_fire;
+    logic r_last_fire;
+    logic aw_fire;
+    logic b_fire;
+
+    assign ar_fire     = s_axi_arvalid[port] && s_axi_arready[port];
+    assign r_last_fire = s_axi_rvalid[port] && s_axi_rready[port] && s_axi_rlast[port];
+    assign aw_fire     = s_axi_awvalid[port] && s_axi_awready[port];
+    assign b_fire      = s_axi_bvalid[port] && s_axi_bready[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_open_q[port] <= '0;
+      end else if (ar_fire != r_last_fire) begin
+        rd_open_q[port] <= ar_fire ? rd_open_q[port] + 1'b1 : rd_open_q[port] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_open_q[port] <= '0;
+      end else if (aw_fire != b_fire) begin
+        wr_open_q[port] <= aw_fire ? wr_open_q[port] + 1'b1 : wr_open_q[port] - 1'b1;
+      end
+    end
+
+    // each request is answered once
+    a_r_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) r_last_fire |-> (rd_open_q[port] != '0 || ar_fire));
+    a_b_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> (wr_open_q[port] != '0 || aw_fire));
+
+    // responses hold until taken
+    a_r_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid[port] && !s_axi_rready[port] |=>
+        s_axi_rvalid[port] && $stable(s_axi_rid[port]) && $stable(s_axi_rresp[port]) && $stable(s_axi_rdata[port]));
+    a_b_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid[port] && !s_axi_bready[port] |=> s_axi_bvalid[port] && $stable(s_axi_bid[port]));
+
+    // closed while the key store zeroizes
+    a_closed_until_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !keystore_top_ready |-> !s_axi_arready[port] && !s_axi_awready[port] && !s_axi_wready[port]);
+  end
+
+  a_apb_closed_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !keystore_top_ready |-> !pready);
+
+  // downstream in-flight limits
+  logic [CNT_W-1:0] dn_rd_open_q;
+  logic [CNT_W-1:0] dn_wr_open_q;
+  logic             dn_ar_fire;
+  logic             dn_r_fire;
+  logic             dn_aw_fire;
+  logic             dn_b_fire;
+
+  assign dn_ar_fire = m_axi_arvalid && m_axi_arready;
+  assign dn_r_fire  = m_axi_rvalid && m_axi_rready;
+  assign dn_aw_fire = m_axi_awvalid && m_axi_awready;
+  assign dn_b_fire  = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_rd_open_q <= '0;
+    end else if (dn_ar_fire != dn_r_fire) begin
+      dn_rd_open_q <= dn_ar_fire ? dn_rd_open_q + 1'b1 : dn_rd_open_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_wr_open_q <= '0;
+    end else if (dn_aw_fire != dn_b_fire) begin
+      dn_wr_open_q <= dn_aw_fire ? dn_wr_open_q + 1'b1 : dn_wr_open_q - 1'b1;
+    end
+  end
+
+  a_dn_rd_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_rd_open_q <= CNT_W'(DN_RD_MAX));
+  a_dn_wr_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_wr_open_q <= CNT_W'(DN_WR_MAX));
+
+  // clean release only after a matching verdict under the current generation
+  logic [RBUF_DEPTH-1:0]            verified_q;
+  logic [RBUF_DEPTH-1:0][GEN_W-1:0] verified_gen_q;
+  logic [RBUF_IDX_W-1:0]            verdict_index;
+  logic [RBUF_IDX_W-1:0]            release_index;
+  logic                             verdict_clean;
+  logic                             release_fire;
+  logic [PORT_W-1:0]                release_port;
+
+  assign verdict_index = {mac_out.ctx.src[PORT_W-1:0], mac_out.ctx.trk};
+  assign verdict_clean = mac_out_valid && (mac_out.ctx.kind == OP_READ)
+                      && mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
+  assign release_fire  = |rverify_ingress_r_valid;
+
+  always_comb begin
+    release_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rverify_ingress_r_valid[port]) begin
+        release_port = PORT_W'(port);
+      end
+    end
+  end
+
+  assign release_index = {release_port, rverify_ingress_r.trk};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verified_q <= '0;
+    end else begin
+      if (release_fire) begin
+        verified_q[release_index] <= 1'b0;
+      end
+      if (verdict_clean) begin
+        verified_q[verdict_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (verdict_clean) begin
+      verified_gen_q[verdict_index] <= mac_out.ctx.gen;
+    end
+  end
+
+  a_one_release_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rverify_ingress_r_valid));
+
+  a_clean_release_verified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_fire && rverify_ingress_r.resp == RESP_OKAY |->
+      verified_q[release_index]
+      && verified_gen_q[release_index] == keystore_slot_gen[rverify_ingress_r.slot]);
+
+  a_read_generation_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_out_valid && mac_out.ctx.kind == OP_READ |-> mac_out.gen_ok);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,24 @@
+rtl/chk/smie_top_chk.sv
+rtl/chk/smie_mac_chk.sv
+rtl/chk/smie_tweak_chk.sv
+rtl/chk/smie_keystore_chk.sv
+rtl/chk/smie_regs_chk.sv
+rtl/chk/smie_ingress_chk.sv
+rtl/chk/smie_dnport_chk.sv
+rtl/chk/smie_optable_chk.sv
+rtl/chk/smie_arb_chk.sv
+rtl/chk/smie_wpath_chk.sv
+rtl/chk/smie_rverify_chk.sv
+rtl/chk/smie_faultq_chk.sv
+rtl/chk/smie_top_bind.sv
+rtl/chk/smie_mac_bind.sv
+rtl/chk/smie_tweak_bind.sv
+rtl/chk/smie_keystore_bind.sv
+rtl/chk/smie_regs_bind.sv
+rtl/chk/smie_ingress_bind.sv
+rtl/chk/smie_dnport_bind.sv
+rtl/chk/smie_optable_bind.sv
+rtl/chk/smie_arb_bind.sv
+rtl/chk/smie_wpath_bind.sv
+rtl/chk/smie_rverify_bind.sv
+rtl/chk/smie_faultq_bind.sv
