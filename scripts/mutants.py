@@ -11,6 +11,7 @@ cycle watchdog counts as a failure); a build error is reported separately
 and never counts as a kill.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -58,7 +59,8 @@ UNIT_TESTS = {
 }
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case)\b|valid|ready|_en\b|_en_|state|count|cnt|credit|ptr|hold|wait|head|tail|free|live|busy|pick|grant")
+    r"\b(if|case)\b|valid|ready|accept|_en\b|_en_|_we\b|state|count|cnt|credit|ptr|push|pop|fire|hold|wait|head|"
+    r"tail|free|live|busy|pick|grant|hit|refill|eligible|charged|deficit|cap_|rst_n|order|last")
 SKIP = re.compile(r"^\s*(//|/\*|\*|import|module|endmodule|localparam|parameter|input|output|typedef|`)")
 
 
@@ -145,14 +147,34 @@ def apply(row, root):
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+    # the drawn text is looked up again, so that edits elsewhere in the file do not move the fault
+    matches = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not matches:
         return False
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(row["line"])))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     return True
+
+
+def run_one(row, build):
+    work = os.path.abspath(os.path.join(build, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, work):
+        return row, "gone", ""
+    result = subprocess.run(["make", "-s", row["test"], "BUILD=" + os.path.join(work, "build")], cwd=work,
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    ran = re.search(r"[0-9]+ passed, [0-9]+ failed|Assertion failed|\$fatal|^FAIL|ERROR|watchdog", log, re.M)
+    if result.returncode == 0:
+        return row, "survived", log
+    if not ran:
+        return row, "no build", log
+    return row, "killed", log
 
 
 def run(args):
@@ -161,33 +183,20 @@ def run(args):
         print("no mutant rows enabled")
         print("0 passed, 1 failed")
         return 1
-    killed = survived = broken = 0
-    for row in rows:
-        work = os.path.abspath(os.path.join(args.build, row["id"]))
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(row, work):
-            print("%s: line gone, %s" % (row["id"], row["file"]))
-            broken += 1
-            continue
-        target = row["test"]
-        result = subprocess.run(["make", "-s", target, "BUILD=" + os.path.join(work, "build")], cwd=work,
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if re.search(r"BUILD FAILED|%Error|error:", log) and not re.search(r"[0-9]+ passed, [0-9]+ failed", log):
-            print("%s: does not build" % row["id"])
-            broken += 1
-        elif result.returncode != 0:
-            print("%s: killed by %s" % (row["id"], target))
-            killed += 1
-        else:
-            print("%s: SURVIVED %s (%s:%s)" % (row["id"], target, row["file"], row["line"]))
-            survived += 1
-        if not args.keep:
-            shutil.rmtree(work, ignore_errors=True)
-    print("mutants: %d killed, %d survived, %d not built" % (killed, survived, broken))
-    print("%d passed, %d failed" % (killed, survived + broken))
-    return 0 if survived == 0 and broken == 0 else 1
+    os.makedirs(args.build, exist_ok=True)
+    counts = {"killed": 0, "survived": 0, "no build": 0, "gone": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, log in pool.map(lambda r: run_one(r, args.build), rows):
+            counts[verdict] += 1
+            print("%s %-8s %-9s %s:%s  %s -> %s" % (row["id"], verdict, row["test"], row["file"], row["line"],
+                                                 row["old"], row["new"]))
+            if verdict in ("survived", "no build") and args.verbose:
+                print(log[-2000:])
+    print("mutants: %d killed, %d survived, %d did not build, %d lines gone" % (
+        counts["killed"], counts["survived"], counts["no build"], counts["gone"]))
+    failed = counts["survived"] + counts["no build"] + counts["gone"]
+    print("%d passed, %d failed" % (counts["killed"], failed))
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -199,7 +208,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--all", action="store_true")
-    run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 
