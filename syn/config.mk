@@ -1,0 +1,35 @@
+SMIE_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+SMIE_UNIT ?= smie_top
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = smie
+export DESIGN_NAME = $(SMIE_UNIT)
+
+export VERILOG_FILES = $(addprefix $(SMIE_ROOT)/,$(shell grep -v '^ *$$' $(SMIE_ROOT)/rtl/smie.f))
+export SDC_FILE = $(SMIE_ROOT)/syn/constraint.sdc
+export VERILOG_DEFINES = -D SMIE_ASAP7_MACROS
+ifeq ($(SMIE_UNIT),smie_top)
+export VERILOG_TOP_PARAMS = SMIE_HAS_SEARCH 1 SMIE_HAS_SCRUB 1
+endif
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ram macros
+SMIE_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(SMIE_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SMIE_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

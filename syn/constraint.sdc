@@ -1,0 +1,21 @@
+set clk_name clk
+set clk_port_name clk
+set clk_period 2500
+
+# port budgets in ps
+set input_delay_max 500
+set input_delay_min 50
+set output_delay_max 500
+set output_delay_min 0
+
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock $clk_name -max $input_delay_max $data_inputs
+set_input_delay -clock $clk_name -min $input_delay_min $data_inputs
+set_output_delay -clock $clk_name -max $output_delay_max [all_outputs]
+set_output_delay -clock $clk_name -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
