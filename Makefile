@@ -42,7 +42,7 @@ clean:
 	rm -rf $(BUILD)
 
 check-regs-header:
-	@python3 scripts/check_regs_header.py && echo "regs-header: 1 passed, 0 failed"
+	@python3 scripts/check_regs_header.py
 
 # the command continuous integration runs
 ci:

@@ -246,9 +246,11 @@ the order of events at the ports. The expected outcome is that of the full desig
      - Stage 1 forwarding of the hazard link (pipeline model, scenario 1)
      - A write to line X merges, and a read of X merges in the next cycle. Stage 0 of the read does not
        see the write, which is still in stage 1, so the read has no hazard link and is granted first
-     - A write on port 1 and a read on port 0 of the same line accepted in the same cycle, so that they
-       merge in consecutive cycles. Repeat with a write after a write
-     - The read waits for the write's B and returns the written data
+     - A write on port 0 and a read on port 1 of the same line accepted in the same cycle, so that they
+       merge in consecutive cycles (the lower port merges first). Repeat with the ports swapped, and with
+       a write after a write
+     - The read that merges after the write waits for the write's B and returns the written data. With
+       the ports swapped the read merges first and returns the old data
    * - P2
      - Stage 0 completion forwarding (pipeline model, scenario 1)
      - A write of line X completes in the cycle in which a partial write of X is in stage 0. The partial

@@ -13,7 +13,9 @@ DV_TESTS := model_vectors:1 \
   top_unbound_first_cycle:40 top_bind_refused:41 top_release_rebind:42 top_refused_between:43 \
   top_release_busy:44 top_pwrite_progress:45 top_reset_mid:46 top_first_cycle:47 top_dn_error:48 \
   top_maint_cmds:49 \
-  top_throughput:51 top_latency:52
+  top_throughput:51 top_latency:52 top_keyload_rready_stall:53 top_fairness:54 \
+  top_model_m1:71 top_model_m2:72 top_model_m3:73 top_model_m4:74 top_model_p1:75 \
+  top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80
 
 # the minimal build runs the data path tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
@@ -31,16 +33,31 @@ $(DV_BUILD)/%/smie_tb: $(DV_SRCS)
 
 tb-build: $(DV_BUILD)/default/smie_tb $(DV_BUILD)/minimal/smie_tb
 
-# one line per test, then the totals. A test without a PASS line has failed
+# one line per test, then the totals. A test without a PASS line has failed. A failing test listed
+# in the failing section of dv/known_issues.txt does not fail the target, and a listed test that
+# passes does, so that the list stays true
+DV_KNOWN := dv/known_issues.txt
+
 test-top: tb-build
 	@mkdir -p $(DV_BUILD)/logs
 	@rm -f $(DV_BUILD)/logs/*.log
+	@awk '/^\[/ { section = $$0; next } section == "[failing]" && NF >= 2 { print }' \
+	  $(wildcard $(DV_KNOWN)) /dev/null >$(DV_BUILD)/logs/known.txt
 	@( for t in $(DV_TESTS); do echo "default $${t%%:*} $${t##*:}"; done; \
 	   for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done ) | \
 	  xargs -P $(JOBS) -L 1 sh -c 'log=$(DV_BUILD)/logs/$$0_$$1.log; \
 	    $(DV_BUILD)/$$0/smie_tb +TEST=$$1 +SEED=$$2 +verilator+seed+$$2 \
 	      +verilator+rand+reset+2 >$$log 2>&1; \
-	    if grep -q "^PASS $$1" $$log; then echo "PASS $$0 $$1"; else echo "FAIL $$0 $$1 (log $$log)"; fi; \
-	    grep -h "^$$1:\|^top_[a-z_]*:" $$log | sed "s/^/  /"; true' | tee $(DV_BUILD)/logs/summary.txt
-	@pass=$$(grep -c '^PASS' $(DV_BUILD)/logs/summary.txt); fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/summary.txt); \
-	  echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	    known=$$(grep -m 1 "^$$1 $$0 " $(DV_BUILD)/logs/known.txt); \
+	    if grep -q "^PASS $$1" $$log; then \
+	      if [ -n "$$known" ]; then echo "fixed, remove from known issues: $$1 $$0"; \
+	      else echo "PASS $$0 $$1"; fi; \
+	    elif [ -n "$$known" ]; then echo "known issue: $$1 $$0: $${known#$$1 $$0 } (log $$log)"; \
+	    else echo "FAIL $$0 $$1 (log $$log)"; fi; \
+	    grep -h "^$$1:\|^top_[a-z_0-9]*:" $$log | sed "s/^/  /"; true' | tee $(DV_BUILD)/logs/summary.txt
+	@pass=$$(grep -c '^PASS\|^fixed, remove' $(DV_BUILD)/logs/summary.txt); \
+	  fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/summary.txt); \
+	  known=$$(grep -c '^known issue:' $(DV_BUILD)/logs/summary.txt); \
+	  fixed=$$(grep -c '^fixed, remove' $(DV_BUILD)/logs/summary.txt); \
+	  echo "$$known known issues failed, $$fixed listed tests passed"; \
+	  echo "$$pass passed, $$fail failed"; test $$fail -eq 0 && test $$fixed -eq 0

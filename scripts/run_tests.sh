@@ -28,7 +28,7 @@ for suite in "${suites[@]}"; do
   pass=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")
   fail=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$summary")
   echo "$suite: $pass passed, $fail failed"
-  grep -E '^known issue' "$log" || true
+  grep -E '^known issue|^fixed, remove' "$log" || true
   total_pass=$((total_pass + pass))
   total_fail=$((total_fail + fail))
   if [ "$rc" -ne 0 ] || [ "$fail" -ne 0 ]; then

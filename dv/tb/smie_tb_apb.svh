@@ -5,6 +5,10 @@ class smie_apb_driver;
   int max_wait_cycles = 5000;
   int max_poll = 5000;
   int errors;
+  longint done_cycle;
+
+  // a reset ends the access in progress and every later one until the caller clears this
+  bit aborted;
 
   function new(virtual smie_tb_apb_if apb_vif, virtual smie_tb_ctl_if ctl_vif);
     vif  = apb_vif;
@@ -25,8 +29,14 @@ class smie_apb_driver;
                output bit slverr);
     int waited = 0;
     lock.get();
+    rdata  = '0;
+    slverr = 1'b0;
     @(posedge vif.clk);
     #1;
+    if (aborted || ctl.rst_n !== 1'b1) begin
+      abort();
+      return;
+    end
     vif.psel = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite = write;
@@ -37,6 +47,10 @@ class smie_apb_driver;
     vif.penable = 1'b1;
     forever begin
       @(negedge vif.clk);
+      if (ctl.rst_n !== 1'b1) begin
+        abort();
+        return;
+      end
       if (vif.pready === 1'b1) break;
       waited++;
       if (waited == max_wait_cycles) begin
@@ -48,11 +62,18 @@ class smie_apb_driver;
     end
     rdata  = vif.prdata;
     slverr = vif.pslverr;
+    done_cycle = ctl.cycle;
     @(posedge vif.clk);
     #1;
     idle();
     lock.put();
   endtask
+
+  function void abort();
+    aborted = 1'b1;
+    idle();
+    lock.put();
+  endfunction
 
   task write(int page, bit [11:0] offset, bit [31:0] data);
     bit [31:0] unused;
@@ -79,6 +100,10 @@ class smie_apb_driver;
     write(page, REG_CMD, 32'(opcode));
     for (int i = 0; i < max_poll; i++) begin
       read(page, REG_CMD_STATUS, value);
+      if (aborted) begin
+        status = -1;
+        return;
+      end
       if ((value & CMD_STATUS_BUSY_MASK) == 0) begin
         status = int'(value & CMD_STATUS_CODE_MASK);
         return;

@@ -18,7 +18,10 @@ class smie_axi_item;
   bit                   resp_done;
   bit           [511:0] rdata;
   bit           [  1:0] resp;
+  bit                   poison;
   int                   beats;
+  longint               addr_cycle;
+  longint               resp_cycle;
 
   function smie_line_addr_t line();
     return addr[39:6];
@@ -100,6 +103,21 @@ class smie_axi_master;
     outstanding = 0;
   endfunction
 
+  // requests not yet offered are withdrawn, to end a flood
+  function void drop_unsent();
+    int keep_ar = vif.arvalid ? 1 : 0;
+    int keep_aw = vif.awvalid ? 1 : 0;
+    while (ar_q.size() > keep_ar) begin
+      void'(ar_q.pop_back());
+      outstanding--;
+    end
+    while (aw_q.size() > keep_aw && w_q.size() > 1 && aw_q[$] == w_q[$]) begin
+      void'(aw_q.pop_back());
+      void'(w_q.pop_back());
+      outstanding--;
+    end
+  endfunction
+
   function bit w_ready_to_send(smie_axi_item item);
     if (item.w_gap > 0) return 1'b0;
     if (item.dep != null && !item.dep.resp_done) return 1'b0;
@@ -112,6 +130,7 @@ class smie_axi_master;
     bit [511:0] rdata;
     bit [1:0] rresp, bresp;
     bit rlast;
+    bit ruser;
     idle();
     forever begin
       @(negedge vif.clk);
@@ -131,6 +150,7 @@ class smie_axi_master;
       rdata = vif.rdata;
       rresp = vif.rresp;
       rlast = vif.rlast;
+      ruser = vif.ruser;
       bid   = vif.bid;
       bresp = vif.bresp;
 
@@ -141,12 +161,14 @@ class smie_axi_master;
       if (r_hs && rd_out.exists(int'(rid)) && rd_out[int'(rid)].size() > 0) begin
         smie_axi_item item = rd_out[int'(rid)][0];
         if (item.beats == 0) begin
-          item.rdata = rdata;
-          item.resp  = rresp;
+          item.rdata  = rdata;
+          item.resp   = rresp;
+          item.poison = ruser;
         end
         item.beats++;
         if (rlast || item.beats > int'(item.len)) begin
-          item.resp_done = 1'b1;
+          item.resp_done  = 1'b1;
+          item.resp_cycle = ctl.cycle;
           void'(rd_out[int'(rid)].pop_front());
           outstanding--;
         end
@@ -155,6 +177,7 @@ class smie_axi_master;
         smie_axi_item item = wr_out[int'(bid)].pop_front();
         item.resp = bresp;
         item.resp_done = 1'b1;
+        item.resp_cycle = ctl.cycle;
         outstanding--;
       end
 
@@ -165,7 +188,8 @@ class smie_axi_master;
       // read address
       if (ar_hs) begin
         smie_axi_item item = ar_q.pop_front();
-        item.addr_done = 1'b1;
+        item.addr_done  = 1'b1;
+        item.addr_cycle = ctl.cycle;
         rd_out[int'(item.id)].push_back(item);
         vif.arvalid = 1'b0;
       end
@@ -186,7 +210,8 @@ class smie_axi_master;
       // write address
       if (aw_hs) begin
         smie_axi_item item = aw_q.pop_front();
-        item.addr_done = 1'b1;
+        item.addr_done  = 1'b1;
+        item.addr_cycle = ctl.cycle;
         wr_out[int'(item.id)].push_back(item);
         vif.awvalid = 1'b0;
       end

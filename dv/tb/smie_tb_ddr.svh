@@ -50,6 +50,10 @@ class smie_ddr_model;
   longint                        last_activity;
   string                         history         [smie_line_addr_t] [$];
   longint                        writes_done;
+  int                            ar_count        [smie_line_addr_t];
+  int                            aw_count        [smie_line_addr_t];
+  longint                        land_cycles     [smie_line_addr_t] [$];
+  longint                        b_cycles        [smie_line_addr_t] [$];
 
   function new(virtual smie_tb_dn_if dn_vif, virtual smie_tb_ctl_if ctl_vif);
     vif = dn_vif;
@@ -144,6 +148,7 @@ class smie_ddr_model;
         if (vif.arlen != 0 || vif.arsize != 3'd6 || vif.araddr[5:0] != 0)
           error($sformatf("read len %0d size %0d addr %0h", vif.arlen, vif.arsize, vif.araddr));
         touched[op.line] = 1'b1;
+        ar_count[op.line]++;
         history[op.line].push_back($sformatf("@%0d dn AR id %0d", ctl.cycle, op.id));
         reads.push_back(op);
         rd_inflight++;
@@ -157,6 +162,7 @@ class smie_ddr_model;
         if (vif.awlen != 0 || vif.awsize != 3'd6 || vif.awaddr[5:0] != 0)
           error($sformatf("write len %0d size %0d addr %0h", vif.awlen, vif.awsize, vif.awaddr));
         touched[op.line] = 1'b1;
+        aw_count[op.line]++;
         aws.push_back(op);
         wr_inflight++;
         if (wr_inflight > 64) error("more than 64 writes in flight");
@@ -178,6 +184,8 @@ class smie_ddr_model;
         reads_done++;
       end
       if (b_hs) begin
+        b_cycles[b_cur.line].push_back(ctl.cycle);
+        history[b_cur.line].push_back($sformatf("@%0d dn B id %0d", ctl.cycle, b_cur.id));
         b_cur = null;
         wr_inflight--;
         writes_done++;
@@ -199,6 +207,7 @@ class smie_ddr_model;
         end
         history[op.line].push_back(
             $sformatf("@%0d dn write lands id %0d data %h", ctl.cycle, op.id, l.data[63:0]));
+        land_cycles[op.line].push_back(ctl.cycle);
         op.due = delay(write_latency);
         writes.push_back(op);
       end

@@ -68,19 +68,6 @@ class smie_env;
     ctl.rst_n = 1'b1;
   endtask
 
-  // reset in mid-traffic: everything open is dropped by the masters and the controller
-  task reset_mid(int low_cycles = 8);
-    @(posedge ctl.clk);
-    #1;
-    ctl.rst_n = 1'b0;
-    @(negedge ctl.clk);
-    sb.reset_flush();
-    model.reset_state();
-    cycles(low_cycles);
-    #1;
-    ctl.rst_n = 1'b1;
-  endtask
-
   // firmware calls with the status the model predicts
   task bind_slot(int slot, int domain, int weight = 4, int max_rd = 24, int max_wr = 12,
                  int page = 0);
@@ -204,7 +191,8 @@ class smie_env;
     end
 
     // a write is answered once queued, so wait for the memory side to go quiet
-    while (ddr.rd_inflight != 0 || ddr.wr_inflight != 0 || ctl.cycle - ddr.last_activity < 300) begin
+    while (ddr.rd_inflight != 0 || ddr.wr_inflight != 0 || ctl.cycle - ddr.last_activity < 300 ||
+           ctl.cycle - sb.last_answer < 300) begin
       @(posedge ctl.clk);
       if (ctl.cycle - ddr.last_activity > longint'(limit)) begin
         error($sformatf(

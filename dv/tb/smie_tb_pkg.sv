@@ -19,6 +19,8 @@ package smie_tb_pkg;
   `include "smie_tb_scoreboard.svh"
   `include "smie_tb_env.svh"
   `include "smie_tb_tests.svh"
+  `include "smie_tb_tests_order.svh"
+  `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */
 /* verilator lint_on UNDRIVEN */

@@ -73,6 +73,13 @@ class smie_scoreboard;
   longint                        refusals;
   longint                        poisoned;
 
+  // arrivals of each line in order, and mac slots of the answers while counting
+  smie_sb_txn                    line_arrivals    [smie_line_addr_t]     [$];
+  bit                            count_cost;
+  longint                        port_cost        [               4];
+  longint                        port_read_wait   [               4];
+  longint                        port_reads       [               4];
+
   function new(smie_model reference_model, smie_ddr_model memory_model,
                virtual smie_tb_ctl_if ctl_vif);
     model = reference_model;
@@ -143,6 +150,7 @@ class smie_scoreboard;
     arrivals++;
     port_arrivals[t.port][t.is_write]++;
     port_last_arrival[t.port][t.is_write] = ctl.cycle;
+    line_arrivals[t.line].push_back(t);
     if (t.len != 0) begin
       t.exp = model.burst();
     end else if (t.is_write) begin
@@ -206,6 +214,14 @@ class smie_scoreboard;
       turnaround_sum[t.is_write] += cycles;
       turnaround_count[t.is_write]++;
       if (cycles > turnaround_max[t.is_write]) turnaround_max[t.is_write] = cycles;
+    end
+    if (count_cost && t.exp != null && !t.exp.refused)
+    begin
+      port_cost[t.port] += (t.is_write && t.strb != '1) ? 2 : 1;
+      if (!t.is_write) begin
+        port_read_wait[t.port] += ctl.cycle - t.arrival_cycle;
+        port_reads[t.port]++;
+      end
     end
     open_count--;
     answered++;

@@ -702,33 +702,159 @@ class smie_pwrite_progress_test extends smie_top_test;
 endclass
 
 class smie_reset_mid_test extends smie_top_test;
+  smie_blk_t k1[int];
+  smie_blk_t k2[int];
+  bit        apb_stop;
+  bit        apb_running;
+  int        apb_page;
+  longint    reset_end;
+
   function new(string name);
     super.new(name);
   endfunction
 
+  // firmware reloads the same keys and polls, so the register interface is always busy
+  task apb_traffic();
+    int status;
+    bit [31:0] value;
+    apb_running = 1'b1;
+    while (!apb_stop) begin
+      int slot = 1 + $urandom_range(3);
+      apb_page = slot;
+      env.apb.key_load(slot, slot, k1[slot], k2[slot], status);
+      if (env.apb.aborted) break;
+      if (status != int'(STATUS_OK)) env.error($sformatf("key_load(%0d) status %0d", slot, status));
+      env.apb.read(0, REG_SLOT_STATUS, value);
+    end
+    apb_running = 1'b0;
+  endtask
+
+  function int open_on_port(int p);
+    int n = 0;
+    foreach (env.sb.rd_pend[p][id]) n += env.sb.rd_pend[p][id].size();
+    foreach (env.sb.wr_pend[p][id]) n += env.sb.wr_pend[p][id].size();
+    return n;
+  endfunction
+
+  // no port ready and no valid out until reset and zeroization end, then every offered transfer
+  task watch_reset_end();
+    bit seen_low = 1'b0;
+    reset_end = -1;
+    forever begin
+      bit any_ready;
+      bit any_valid;
+      @(negedge env.ctl.clk);
+      any_ready = env.apb.vif.pready === 1'b1;
+      any_valid = env.apb.vif.irq !== '0 || env.ddr.vif.arvalid !== 1'b0 ||
+          env.ddr.vif.awvalid !== 1'b0 || env.ddr.vif.wvalid !== 1'b0;
+      for (int p = 0; p < 4; p++) begin
+        if (env.up_vif[p].arready === 1'b1 || env.up_vif[p].awready === 1'b1 ||
+            env.up_vif[p].wready === 1'b1)
+          any_ready = 1'b1;
+        if (env.up_vif[p].rvalid !== 1'b0 || env.up_vif[p].bvalid !== 1'b0) any_valid = 1'b1;
+      end
+      if (env.ctl.rst_n === 1'b0) seen_low = 1'b1;
+      if (any_ready && env.ctl.rst_n !== 1'b1)
+        env.error("a port is ready while rst_n is low");
+      if (any_ready && env.ctl.rst_n === 1'b1 && seen_low) begin
+        reset_end = env.ctl.cycle;
+        break;
+      end
+      if (any_valid) env.error("a valid or irq output is high during reset or zeroization");
+    end
+  endtask
+
   task run();
     int slots[$] = '{1, 2, 3, 4};
-    smie_blk_t k1[int], k2[int];
+    smie_axi_item first_requests[$];
+    longint released;
+    longint apb_first;
+    longint start;
+    bit [31:0] value;
     foreach (slots[i]) begin
       k1[slots[i]] = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       k2[slots[i]] = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-      env.bind_slot(slots[i], 1 + i);
+      env.bind_slot(slots[i], slots[i]);
       env.load_key(slots[i], k1[slots[i]], k2[slots[i]]);
       make_pool(slots[i], 16);
     end
     env.ddr.read_latency = 60;
     env.ddr.jitter = 40;
     for (int p = 0; p < 4; p++) traffic(p, 300, slots, 50, 15, 4, 1);
+    apb_stop = 1'b0;
+    fork
+      apb_traffic();
+    join_none
     env.cycles(700);
-    env.reset_mid(5);
-    env.cycles(2);
 
-    // the first accesses after reset wait on ready
-    void'(env.read(0, 1, pools[1][0], 0));
-    void'(env.write(1, 2, pools[2][0], 0));
+    // reset in the middle of an apb access, with requests open on every port
+    start = env.ctl.cycle;
+    while (env.apb.vif.psel !== 1'b1 && env.ctl.cycle - start < 1000) @(negedge env.ctl.clk);
+    if (env.apb.vif.psel !== 1'b1) env.error("no apb access in progress at the reset");
+    for (int p = 0; p < 4; p++)
+      if (open_on_port(p) == 0) env.error($sformatf("port %0d has nothing open at the reset", p));
+    if (env.ddr.rd_inflight == 0 && env.ddr.wr_inflight == 0)
+      env.error("nothing in flight downstream at the reset");
+    $display("top_reset_mid: reset with %0d, %0d, %0d and %0d requests open, page %0d busy",
+             open_on_port(0), open_on_port(1), open_on_port(2), open_on_port(3), apb_page);
+    apb_stop = 1'b1;
+
+    // the masters and the controller drop everything open
+    #1;
+    env.ctl.rst_n = 1'b0;
+    fork
+      watch_reset_end();
+    join_none
+    @(negedge env.ctl.clk);
+    env.sb.reset_flush();
+    env.model.reset_state();
+    env.cycles(5);
+    #1;
+    env.ctl.rst_n = 1'b1;
+    released = env.ctl.cycle;
+
+    // an access of every port and of the apb waits for the first ready cycle
+    env.cycles(1);
+    for (int p = 0; p < 4; p++) begin
+      env.agents[p].first_ar_hs = -1;
+      env.agents[p].first_aw_hs = -1;
+      first_requests.push_back(env.read(p, 1 + p, pools[1+p][0], p));
+      first_requests.push_back(env.write(p, 1 + (p + 1) % 4, pools[1+(p+1)%4][1], p));
+    end
+    start = env.ctl.cycle;
+    while (apb_running && env.ctl.cycle - start < 40) env.cycles(1);
+    if (apb_running) env.error("the apb traffic did not stop at the reset");
+    env.apb.aborted = 1'b0;
+    env.apb.read(apb_page, REG_CMD_STATUS, value);
+    apb_first = env.apb.done_cycle;
+    if (value != 0) env.error($sformatf("CMD_STATUS %h after reset, expected the reset value", value));
     env.wait_idle();
+    if (reset_end < 0) begin
+      env.error("no port became ready after the reset");
+    end else begin
+      $display("top_reset_mid: ports ready %0d cycles after rst_n rose", reset_end - released);
+      for (int p = 0; p < 4; p++)
+        if (env.agents[p].first_ar_hs != reset_end || env.agents[p].first_aw_hs != reset_end)
+          env.error($sformatf(
+                    "port %0d: first AR at +%0d and AW at +%0d, ready from +%0d",
+                    p,
+                    env.agents[p].first_ar_hs - released,
+                    env.agents[p].first_aw_hs - released,
+                    reset_end - released
+                    ));
+      if (apb_first != reset_end)
+        env.error($sformatf(
+                  "apb access offered in zeroization done at +%0d, ready from +%0d",
+                  apb_first - released,
+                  reset_end - released
+                  ));
+    end
+    foreach (first_requests[i])
+      if (first_requests[i].resp != 2'b10)
+        env.error("a request after the reset was not refused, although its slot is free");
+
     foreach (slots[i]) begin
-      env.bind_slot(slots[i], 1 + i);
+      env.bind_slot(slots[i], slots[i]);
       env.load_key(slots[i], k1[slots[i]], k2[slots[i]]);
     end
     for (int p = 0; p < 4; p++) traffic(p, 150, slots, 50, 15, 4, 1);
@@ -998,115 +1124,4 @@ class smie_maint_cmds_test extends smie_top_test;
     for (int i = 0; i < 4; i++) void'(env.read(i, 1, pools[1][i], 0));
     finish();
   endtask
-endclass
-
-class smie_tests;
-  static function smie_test create(string name);
-    smie_random_mixed_test mixed;
-    case (name)
-      "model_vectors": begin
-        smie_model_vectors_test t = new(name);
-        return t;
-      end
-      "top_port0", "top_port1", "top_port2", "top_port3": begin
-        smie_port_alone_test t = new(name, int'(name[8]) - 48);
-        return t;
-      end
-      "top_random_mixed": begin
-        mixed = new(name);
-        return mixed;
-      end
-      "top_random_init": begin
-        mixed = new(name);
-        mixed.upstream_pct = 50;
-        mixed.downstream_pct = 60;
-        return mixed;
-      end
-      "top_read_after_write": begin
-        smie_read_after_write_test t = new(name);
-        return t;
-      end
-      "top_read_behind_write": begin
-        smie_read_behind_write_test t = new(name);
-        return t;
-      end
-      "top_bit_flip": begin
-        smie_bit_flip_test t = new(name);
-        return t;
-      end
-      "top_fault_overflow": begin
-        smie_fault_overflow_test t = new(name);
-        return t;
-      end
-      "top_unbound_slot": begin
-        smie_unbound_slot_test t = new(name);
-        return t;
-      end
-      "top_burst": begin
-        smie_burst_test t = new(name);
-        return t;
-      end
-      "top_key_reload": begin
-        smie_key_reload_test t = new(name);
-        return t;
-      end
-      "top_partial_write": begin
-        smie_partial_write_test t = new(name);
-        return t;
-      end
-      "top_w_dep_read": begin
-        smie_w_dep_test t = new(name);
-        return t;
-      end
-      "top_unbound_first_cycle": begin
-        smie_unbound_first_cycle_test t = new(name);
-        return t;
-      end
-      "top_bind_refused": begin
-        smie_bind_refused_test t = new(name);
-        return t;
-      end
-      "top_release_rebind": begin
-        smie_release_rebind_test t = new(name);
-        return t;
-      end
-      "top_refused_between": begin
-        smie_refused_between_test t = new(name);
-        return t;
-      end
-      "top_release_busy": begin
-        smie_release_busy_test t = new(name);
-        return t;
-      end
-      "top_pwrite_progress": begin
-        smie_pwrite_progress_test t = new(name);
-        return t;
-      end
-      "top_reset_mid": begin
-        smie_reset_mid_test t = new(name);
-        return t;
-      end
-      "top_first_cycle": begin
-        smie_first_cycle_test t = new(name);
-        return t;
-      end
-      "top_dn_error": begin
-        smie_dn_error_test t = new(name);
-        return t;
-      end
-      "top_maint_cmds": begin
-        smie_maint_cmds_test t = new(name);
-        return t;
-      end
-      "top_throughput": begin
-        smie_throughput_test t = new(name);
-        return t;
-      end
-      "top_latency": begin
-        smie_latency_test t = new(name);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
 endclass

@@ -1,0 +1,158 @@
+class smie_tests;
+  static function smie_test create(string name);
+    smie_random_mixed_test mixed;
+    case (name)
+      "model_vectors": begin
+        smie_model_vectors_test t = new(name);
+        return t;
+      end
+      "top_port0", "top_port1", "top_port2", "top_port3": begin
+        smie_port_alone_test t = new(name, int'(name[8]) - 48);
+        return t;
+      end
+      "top_random_mixed": begin
+        mixed = new(name);
+        return mixed;
+      end
+      "top_random_init": begin
+        mixed = new(name);
+        mixed.upstream_pct = 50;
+        mixed.downstream_pct = 60;
+        return mixed;
+      end
+      "top_read_after_write": begin
+        smie_read_after_write_test t = new(name);
+        return t;
+      end
+      "top_read_behind_write": begin
+        smie_read_behind_write_test t = new(name);
+        return t;
+      end
+      "top_bit_flip": begin
+        smie_bit_flip_test t = new(name);
+        return t;
+      end
+      "top_fault_overflow": begin
+        smie_fault_overflow_test t = new(name);
+        return t;
+      end
+      "top_unbound_slot": begin
+        smie_unbound_slot_test t = new(name);
+        return t;
+      end
+      "top_burst": begin
+        smie_burst_test t = new(name);
+        return t;
+      end
+      "top_key_reload": begin
+        smie_key_reload_test t = new(name);
+        return t;
+      end
+      "top_partial_write": begin
+        smie_partial_write_test t = new(name);
+        return t;
+      end
+      "top_w_dep_read": begin
+        smie_w_dep_test t = new(name);
+        return t;
+      end
+      "top_unbound_first_cycle": begin
+        smie_unbound_first_cycle_test t = new(name);
+        return t;
+      end
+      "top_bind_refused": begin
+        smie_bind_refused_test t = new(name);
+        return t;
+      end
+      "top_release_rebind": begin
+        smie_release_rebind_test t = new(name);
+        return t;
+      end
+      "top_refused_between": begin
+        smie_refused_between_test t = new(name);
+        return t;
+      end
+      "top_release_busy": begin
+        smie_release_busy_test t = new(name);
+        return t;
+      end
+      "top_pwrite_progress": begin
+        smie_pwrite_progress_test t = new(name);
+        return t;
+      end
+      "top_reset_mid": begin
+        smie_reset_mid_test t = new(name);
+        return t;
+      end
+      "top_first_cycle": begin
+        smie_first_cycle_test t = new(name);
+        return t;
+      end
+      "top_dn_error": begin
+        smie_dn_error_test t = new(name);
+        return t;
+      end
+      "top_maint_cmds": begin
+        smie_maint_cmds_test t = new(name);
+        return t;
+      end
+      "top_throughput": begin
+        smie_throughput_test t = new(name);
+        return t;
+      end
+      "top_latency": begin
+        smie_latency_test t = new(name);
+        return t;
+      end
+      "top_keyload_rready_stall": begin
+        smie_keyload_rready_stall_test t = new(name);
+        return t;
+      end
+      "top_fairness": begin
+        smie_fairness_test t = new(name);
+        return t;
+      end
+      "top_model_m1": begin
+        smie_model_m1_test t = new(name);
+        return t;
+      end
+      "top_model_m2": begin
+        smie_model_m2_test t = new(name);
+        return t;
+      end
+      "top_model_m3": begin
+        smie_model_m3_test t = new(name);
+        return t;
+      end
+      "top_model_m4": begin
+        smie_model_m4_test t = new(name);
+        return t;
+      end
+      "top_model_p1": begin
+        smie_model_p1_test t = new(name);
+        return t;
+      end
+      "top_model_p2": begin
+        smie_model_p2_test t = new(name);
+        return t;
+      end
+      "top_model_p3": begin
+        smie_model_p3_test t = new(name);
+        return t;
+      end
+      "top_model_p4": begin
+        smie_model_p4_test t = new(name);
+        return t;
+      end
+      "top_model_p5": begin
+        smie_model_p5_test t = new(name);
+        return t;
+      end
+      "top_model_p6": begin
+        smie_model_p6_test t = new(name);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
