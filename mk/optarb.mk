@@ -7,13 +7,14 @@ OPTARB_TEST ?= all
 
 OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_queues.sv rtl/smie_optable.sv
 OPTABLE_CHK := rtl/chk/smie_optable_chk.sv rtl/chk/smie_optable_bind.sv
-ARB_SRC := rtl/smie_arb.sv
+ARB_SRC := rtl/smie_arb_source.sv rtl/smie_arb.sv
 ARB_CHK := rtl/chk/smie_arb_chk.sv rtl/chk/smie_arb_bind.sv
 OPTARB_TB := dv/unit/optarb/smie_optarb_tb.sv dv/unit/optarb/smie_optarb_exit.cpp
 OPTARB_DEPS := rtl/smie_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \
   dv/unit/optarb/smie_optarb_tests.svh
 
 $(OPTARB_BIN): $(OPTARB_DEPS)
+	@mkdir -p $(OPTARB_BUILD)/obj
 	verilator --binary --timing --timescale 1ns/1ps --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -Idv/unit/optarb \
 	  --top-module smie_optarb_tb --Mdir $(OPTARB_BUILD)/obj -o smie_optarb_tb \

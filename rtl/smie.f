@@ -22,6 +22,7 @@ rtl/smie_dnport.sv
 rtl/smie_optable_merge.sv
 rtl/smie_optable_queues.sv
 rtl/smie_optable.sv
+rtl/smie_arb_source.sv
 rtl/smie_arb.sv
 rtl/smie_wpath_lineq.sv
 rtl/smie_wpath.sv

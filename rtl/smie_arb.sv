@@ -1,13 +1,15 @@
 module smie_arb
   import smie_pkg::*;
-(
+#(
+    localparam int unsigned NUM_CHANNELS = 2
+) (
     input logic clk,
     input logic rst_n,
 
     // queue heads
-    input logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready,
-    input smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_kind,
-    input logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_refuse,
+    input logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
+    input smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind,
+    input logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse,
 
     // slot state
     input logic [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
@@ -33,12 +35,13 @@ module smie_arb
     output logic                       arb_optable_pick_valid,
     output logic          [ SRC_W-1:0] arb_optable_pick_src,
     output logic          [SLOT_W-1:0] arb_optable_pick_slot,
+    output logic                       arb_optable_pick_channel,
     output logic                       arb_optable_pick_refuse,
     output smie_op_kind_e              arb_optable_pick_kind
 );
 
-  localparam int unsigned NUM_QUEUES = NUM_SRCS * NUM_SLOTS;
-  localparam int unsigned QUEUE_W = SRC_W + SLOT_W;
+  localparam int unsigned SRC_QUEUES = NUM_SLOTS * NUM_CHANNELS;
+  localparam int unsigned NUM_QUEUES = NUM_SRCS * SRC_QUEUES;
   localparam int unsigned CREDIT_W = 8;
   localparam int unsigned AR_FIFO_DEPTH = 16;
   localparam int unsigned WTAG_FIFO_DEPTH = 16;
@@ -55,80 +58,113 @@ module smie_arb
     logic              needs_wq;
     logic              needs_ar;
     logic              needs_wtag;
+    logic              slot_refill;
     logic [1:0]        cost;
+    smie_op_kind_e     kind;
     logic [SRC_W-1:0]  src;
     logic [SLOT_W-1:0] slot;
+    logic              channel;
   } pick_info_t;
 
   // eligibility stage
-  logic [NUM_QUEUES-1:0] queue_normal_a0;
-  logic [NUM_QUEUES-1:0] queue_refuse_a0;
-  logic [NUM_QUEUES-1:0] queue_backlog_a0;
-  logic [NUM_QUEUES-1:0] queue_normal_a1_q;
-  logic [NUM_QUEUES-1:0] queue_refuse_a1_q;
-  logic [NUM_QUEUES-1:0] queue_backlog_a1_q;
-  smie_op_kind_e [NUM_QUEUES-1:0] queue_kind_a1_q;
-  logic [NUM_SLOTS-1:0] cap_rd_spare_a0;
-  logic [NUM_SLOTS-1:0] cap_wr_spare_a0;
-  logic [NUM_SLOTS-1:0] cap_rd_spare_a1_q;
-  logic [NUM_SLOTS-1:0] cap_wr_spare_a1_q;
-  logic credit_wq_spare_a1_q;
-  logic credit_ar_spare_a1_q;
-  logic credit_wtag_spare_a1_q;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_normal_a0;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_refuse_a0;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_mark_a0;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_backlog_a0;
+  logic          [NUM_QUEUES-1:0]                                  queue_normal_a1_q;
+  logic          [NUM_QUEUES-1:0]                                  queue_refuse_a1_q;
+  logic          [NUM_QUEUES-1:0]                                  queue_mark_a1_q;
+  logic          [NUM_QUEUES-1:0]                                  queue_backlog_a1_q;
+  smie_op_kind_e [NUM_QUEUES-1:0]                                  queue_kind_a1_q;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_needs_wq_a0;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_needs_ar_a0;
+  logic          [  NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_needs_wtag_a0;
+  logic          [NUM_QUEUES-1:0]                                  queue_needs_wq_a1_q;
+  logic          [NUM_QUEUES-1:0]                                  queue_needs_ar_a1_q;
+  logic          [NUM_QUEUES-1:0]                                  queue_needs_wtag_a1_q;
 
-  // resource state
-  logic [NUM_SLOTS-1:0][CAP_W-1:0] cap_rd_count_q;
-  logic [NUM_SLOTS-1:0][CAP_W-1:0] cap_wr_count_q;
-  logic [CREDIT_W-1:0] credit_wq_q;
-  logic [CREDIT_W-1:0] credit_ar_q;
-  logic [CREDIT_W-1:0] credit_wtag_q;
-  logic signed [METER_W-1:0] meter_q;
-  logic signed [METER_W-1:0] meter_now_a1;
-  logic meter_ok_a1;
+  // resource state, one spare unit is checked again at the source choice
+  logic          [ NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_rd_count_q;
+  logic          [ NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_wr_count_q;
+  logic          [ NUM_SLOTS-1:0]                                  cap_rd_ok_a0;
+  logic          [ NUM_SLOTS-1:0]                                  cap_wr_ok_a0;
+  logic          [ NUM_SLOTS-1:0]                                  cap_rd_spare_a0;
+  logic          [ NUM_SLOTS-1:0]                                  cap_wr_spare_a0;
+  logic          [ NUM_SLOTS-1:0]                                  cap_rd_ok_q;
+  logic          [ NUM_SLOTS-1:0]                                  cap_wr_ok_q;
+  logic          [ NUM_SLOTS-1:0]                                  cap_rd_spare_q;
+  logic          [ NUM_SLOTS-1:0]                                  cap_wr_spare_q;
+  logic          [  CREDIT_W-1:0]                                  credit_wq_q;
+  logic          [  CREDIT_W-1:0]                                  credit_ar_q;
+  logic          [  CREDIT_W-1:0]                                  credit_wtag_q;
+  logic                                                            credit_wq_ok_a0;
+  logic                                                            credit_ar_ok_a0;
+  logic                                                            credit_wtag_ok_a0;
+  logic                                                            credit_wq_ok_q;
+  logic                                                            credit_ar_ok_q;
+  logic                                                            credit_wtag_ok_q;
+  logic                                                            credit_wq_spare_q;
+  logic                                                            credit_ar_spare_q;
+  logic                                                            credit_wtag_spare_q;
+  logic                                                            credit_wq_room_q;
+  logic                                                            credit_ar_room_q;
+  logic                                                            credit_wtag_room_q;
+  logic signed   [   METER_W-1:0]                                  meter_q;
+  logic signed   [   METER_W-1:0]                                  meter_now_a2;
+  logic signed   [   METER_W-1:0]                                  meter_d;
+  logic                                                            meter_one_q;
+  logic                                                            meter_two_q;
+  logic                                                            normal_gate_a2;
+  logic                                                            credit_wq_spare_a2;
+  logic                                                            credit_ar_spare_a2;
+  logic                                                            credit_wtag_spare_a2;
 
-  // pick stage
-  pick_info_t pick_q;
-  pick_info_t pick_d;
-  logic pick_older_valid_q;
-  logic [QUEUE_W-1:0] pick_older_queue_q;
-  logic [NUM_QUEUES-1:0] recent_mask_a1;
-  logic [NUM_QUEUES-1:0] queue_normal_ok_a1;
-  logic [NUM_QUEUES-1:0] queue_refuse_ok_a1;
-  logic [QUEUE_W-1:0] refuse_queue_a1;
-  logic [QUEUE_W-1:0] refuse_ptr_q;
-  logic [NUM_SRCS-1:0] src_eligible_a1;
-  logic [NUM_SRCS-1:0] src_positive_a1;
-  logic [NUM_SRCS-1:0] src_strict_a1;
-  logic [SRC_W-1:0] src_pick_a1;
-  logic [SRC_W-1:0] src_ptr_q;
-  logic src_refill_a1;
-  logic [NUM_SRCS-1:0][SLOT_W-1:0] slot_pick_a1;
-  smie_op_kind_e [NUM_SRCS-1:0] slot_kind_a1;
-  smie_op_kind_e pick_kind_a1;
-  logic [NUM_SRCS-1:0] slot_refill_a1;
-  logic [NUM_SRCS-1:0][SLOT_W-1:0] slot_ptr_q;
-  logic normal_gate_a1;
-  logic normal_pick_a1;
-  logic refuse_pick_a1;
-  logic [QUEUE_W-1:0] pick_queue_a1;
+  // source candidates
+  logic          [  NUM_SRCS-1:0]                                  cand_valid_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_refuse_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_mark_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_strict_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_refill_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_waiting_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_backlog_a2_q;
+  logic          [  NUM_SRCS-1:0][   SLOT_W-1:0]                   cand_slot_a2_q;
+  logic          [  NUM_SRCS-1:0]                                  cand_channel_a2_q;
+  smie_op_kind_e [  NUM_SRCS-1:0]                                  cand_kind_a2_q;
 
-  // deficits
-  logic signed [DEFICIT_W-1:0] src_deficit_q[NUM_SRCS];
-  logic signed [DEFICIT_W-1:0] src_deficit_d[NUM_SRCS];
-  logic signed [DEFICIT_W-1:0] slot_deficit_q[NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] slot_deficit_d[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] slot_deficit_we;
-  logic [NUM_SRCS-1:0] src_backlog_a1;
+  // source choice
+  pick_info_t                                                      pick_q;
+  pick_info_t                                                      pick_d;
+  logic          [  NUM_SRCS-1:0]                                  src_normal_ok_a2;
+  logic          [  NUM_SRCS-1:0]                                  src_refuse_ok_a2;
+  logic          [  NUM_SRCS-1:0]                                  src_strict_a2;
+  logic          [  NUM_SRCS-1:0]                                  src_positive_a2;
+  logic          [  NUM_SRCS-1:0]                                  src_refilled_q;
+  logic          [  NUM_SRCS-1:0]                                  src_slot_refill_a2;
+  logic          [  NUM_SRCS-1:0]                                  src_ptr_mask_q;
+  logic          [  NUM_SRCS-1:0]                                  refuse_ptr_mask_q;
+  logic          [  NUM_SRCS-1:0]                                  refuse_first_a2;
+  logic          [  NUM_SRCS-1:0]                                  normal_first_a2;
+  logic          [  NUM_SRCS-1:0]                                  take_a2;
+  logic          [  NUM_SRCS-1:0]                                  take_normal_a2;
+  logic          [  NUM_SRCS-1:0]                                  take_refill_a2;
+  logic                                                            refuse_pick_a2;
+  logic                                                            normal_pick_a2;
+  logic                                                            src_refill_a2;
+  logic signed   [ DEFICIT_W-1:0]                                  src_deficit_q         [NUM_SRCS];
+  logic signed   [ DEFICIT_W-1:0]                                  src_deficit_d         [NUM_SRCS];
 
   function automatic logic op_needs_wtag(smie_op_kind_e kind);
     return kind inside {OP_WRITE, OP_INIT, OP_WBACK};
+  endfunction
+
+  function automatic logic op_capped(int unsigned src, smie_op_kind_e kind);
+    return (src != SRC_MAINT) && (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
   endfunction
 
   function automatic logic [DEFICIT_W-1:0] quantum(logic [WEIGHT_W-1:0] weight);
     return (weight == '0) ? DEFICIT_W'(1) : DEFICIT_W'(weight);
   endfunction
 
-  // deficit after a refill, credit is kept up to one quantum and an idle queue keeps only debt
   function automatic logic signed [DEFICIT_W-1:0] refill(
       logic signed [DEFICIT_W-1:0] deficit, logic [WEIGHT_W-1:0] weight, logic backlog);
     logic signed [DEFICIT_W-1:0] sum;
@@ -142,92 +178,23 @@ module smie_arb
     end
   endfunction
 
-  // lowest set bit, from a log-depth prefix or rather than a carry chain
-  function automatic logic [NUM_QUEUES-1:0] lowest_queue(logic [NUM_QUEUES-1:0] vec);
-    logic [NUM_QUEUES-1:0] below;
+  function automatic logic [NUM_SRCS-1:0] lowest_src(logic [NUM_SRCS-1:0] vec);
+    logic [NUM_SRCS-1:0] below;
     below = vec;
-    for (int k = 1; k < NUM_QUEUES; k = k * 2) begin
+    for (int k = 1; k < NUM_SRCS; k = k * 2) begin
       below = below | (below << k);
     end
     return vec & ~(below << 1);
   endfunction
 
-  function automatic logic [NUM_SLOTS-1:0] lowest_slot(logic [NUM_SLOTS-1:0] vec);
-    logic [NUM_SLOTS-1:0] below;
-    below = vec;
-    for (int k = 1; k < NUM_SLOTS; k = k * 2) begin
-      below = below | (below << k);
-    end
-    return vec & ~(below << 1);
+  function automatic logic [NUM_SRCS-1:0] rotate_src(logic [NUM_SRCS-1:0] vec,
+                                                     logic [NUM_SRCS-1:0] from_mask);
+    logic [NUM_SRCS-1:0] upper;
+    upper = vec & from_mask;
+    return (|upper) ? lowest_src(upper) : lowest_src(vec);
   endfunction
 
-  // queues whose index has bit b set, for a tree encoder
-  function automatic logic [NUM_QUEUES-1:0] queue_bit_mask(int b);
-    logic [NUM_QUEUES-1:0] mask;
-    for (int i = 0; i < NUM_QUEUES; i++) begin
-      mask[i] = ((i >> b) & 1) == 1;
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [NUM_SLOTS-1:0] slot_bit_mask(int b);
-    logic [NUM_SLOTS-1:0] mask;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      mask[i] = ((i >> b) & 1) == 1;
-    end
-    return mask;
-  endfunction
-
-  // index of the first set bit at or after start, wrapping round
-  function automatic logic [QUEUE_W-1:0] rotate_first(logic [NUM_QUEUES-1:0] vec,
-                                                      logic [QUEUE_W-1:0] start);
-    logic [NUM_QUEUES-1:0] upper;
-    logic [NUM_QUEUES-1:0] pool;
-    logic [NUM_QUEUES-1:0] first;
-    logic [QUEUE_W-1:0] index;
-    upper = vec & ({NUM_QUEUES{1'b1}} << start);
-    pool  = (|upper) ? upper : vec;
-    first = lowest_queue(pool);
-    for (int b = 0; b < QUEUE_W; b++) begin
-      index[b] = |(first & queue_bit_mask(b));
-    end
-    return index;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] rotate_slot(logic [NUM_SLOTS-1:0] vec,
-                                                    logic [SLOT_W-1:0] start);
-    logic [NUM_SLOTS-1:0] upper;
-    logic [NUM_SLOTS-1:0] pool;
-    logic [NUM_SLOTS-1:0] first;
-    logic [SLOT_W-1:0] index;
-    upper = vec & ({NUM_SLOTS{1'b1}} << start);
-    pool  = (|upper) ? upper : vec;
-    first = lowest_slot(pool);
-    for (int b = 0; b < SLOT_W; b++) begin
-      index[b] = |(first & slot_bit_mask(b));
-    end
-    return index;
-  endfunction
-
-  // Positive deficits go first. A candidate with a positive deficit that is masked by its
-  // own recent pick holds the refill back, so the mask does not reset the round, and the
-  // pool stays empty. The caller lets the others borrow when nothing else can go.
-  task automatic select_level(
-      input logic [NUM_SLOTS-1:0] eligible, input logic [NUM_SLOTS-1:0] waiting,
-      input logic [NUM_SLOTS-1:0] positive, input logic [NUM_SLOTS-1:0] refilled,
-      output logic [NUM_SLOTS-1:0] pool, output logic refill_now);
-    refill_now = 1'b0;
-    if (|(eligible & positive)) begin
-      pool = eligible & positive;
-    end else if (|(waiting & positive)) begin
-      pool = '0;
-    end else begin
-      refill_now = 1'b1;
-      pool = (|(eligible & refilled)) ? (eligible & refilled) : eligible;
-    end
-  endtask
-
-  // eligibility from the heads, corrected for the pick in flight
+  // stage a0, eligibility hints from the heads and the resources as of the last pick
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
       logic [CAP_W:0] rd_base;
@@ -236,278 +203,315 @@ module smie_arb
           !pick_q.cap_write && pick_q.slot == SLOT_W'(t));
       wr_base = {1'b0, cap_wr_count_q[t]} + (CAP_W + 1)'(pick_q.valid && pick_q.capped &&
           pick_q.cap_write && pick_q.slot == SLOT_W'(t));
+      cap_rd_ok_a0[t] = rd_base < {1'b0, keystore_arb_slot_max_rd[t]};
+      cap_wr_ok_a0[t] = wr_base < {1'b0, keystore_arb_slot_max_wr[t]};
       cap_rd_spare_a0[t] = rd_base + 1'b1 < {1'b0, keystore_arb_slot_max_rd[t]};
       cap_wr_spare_a0[t] = wr_base + 1'b1 < {1'b0, keystore_arb_slot_max_wr[t]};
-      for (int s = 0; s < NUM_SRCS; s++) begin
-        smie_op_kind_e kind;
-        logic ready;
-        logic capped;
-        logic cap_ok;
-        logic credit_ok;
-        kind   = optable_arb_head_kind[s][t];
-        ready  = optable_arb_head_ready[s][t];
-        capped = (s != SRC_MAINT) && (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-        if (!capped) begin
-          cap_ok = 1'b1;
-        end else if (kind == OP_READ) begin
-          cap_ok = rd_base < {1'b0, keystore_arb_slot_max_rd[t]};
-        end else begin
-          cap_ok = wr_base < {1'b0, keystore_arb_slot_max_wr[t]};
+    end
+  end
+
+  assign credit_wq_ok_a0 = credit_wq_q > CREDIT_W'(pick_q.valid && pick_q.needs_wq);
+  assign credit_ar_ok_a0 = credit_ar_q > CREDIT_W'(pick_q.valid && pick_q.needs_ar);
+  assign credit_wtag_ok_a0 = credit_wtag_q > CREDIT_W'(pick_q.valid && pick_q.needs_wtag);
+  assign credit_wq_spare_a2 = credit_wq_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_wq));
+  assign credit_ar_spare_a2 = credit_ar_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_ar));
+  assign credit_wtag_spare_a2 = credit_wtag_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_wtag));
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      for (int t = 0; t < NUM_SLOTS; t++) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          smie_op_kind_e kind;
+          logic ready;
+          logic cap_ok;
+          logic credit_ok;
+          kind  = optable_arb_head_kind[s][t][c];
+          ready = optable_arb_head_ready[s][t][c];
+          if (!op_capped(s, kind)) begin
+            cap_ok = 1'b1;
+          end else if (kind == OP_READ) begin
+            cap_ok = cap_rd_ok_a0[t];
+          end else begin
+            cap_ok = cap_wr_ok_a0[t];
+          end
+          queue_needs_wq_a0[s][t][c] = op_needs_wq(kind);
+          queue_needs_ar_a0[s][t][c] = op_is_read_type(kind);
+          queue_needs_wtag_a0[s][t][c] = op_needs_wtag(kind);
+          credit_ok = (!op_needs_wq(kind) || credit_wq_ok_a0) &&
+              (!op_is_read_type(kind) || credit_ar_ok_a0) &&
+              (!op_needs_wtag(kind) || credit_wtag_ok_a0);
+          // A refusal skips weight, cap, credit and meter but still waits for head_ready, so
+          // it keeps its place behind its hazard and id predecessors.
+          queue_mark_a0[s][t][c] = ready && optable_arb_head_refuse[s][t][c];
+          queue_refuse_a0[s][t][c] = ready && (optable_arb_head_refuse[s][t][c] ||
+              !keystore_arb_slot_usable[t]);
+          queue_backlog_a0[s][t][c] = ready && !optable_arb_head_refuse[s][t][c] &&
+              keystore_arb_slot_usable[t];
+          queue_normal_a0[s][t][c] = queue_backlog_a0[s][t][c] && !keystore_arb_slot_hold[t] && cap_ok &&
+              credit_ok;
         end
-        credit_ok = (!op_needs_wq(kind) ||
-                     credit_wq_q > CREDIT_W'(pick_q.valid && pick_q.needs_wq)) &&
-            (!op_is_read_type(kind) || credit_ar_q > CREDIT_W'(pick_q.valid && pick_q.needs_ar)) &&
-            (!op_needs_wtag(kind) || credit_wtag_q > CREDIT_W'(pick_q.valid && pick_q.needs_wtag));
-        // A refusal skips weight, cap, credit and meter but still waits for head_ready, so
-        // it keeps its place behind its hazard and id predecessors.
-        queue_refuse_a0[s*NUM_SLOTS+t] = ready && (optable_arb_head_refuse[s][t] ||
-            !keystore_arb_slot_usable[t]);
-        queue_backlog_a0[s*NUM_SLOTS+t] = ready && !optable_arb_head_refuse[s][t] &&
-            keystore_arb_slot_usable[t];
-        queue_normal_a0[s*NUM_SLOTS+t] = queue_backlog_a0[s*NUM_SLOTS+t] &&
-            !keystore_arb_slot_hold[t] && cap_ok && credit_ok;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_normal_a1_q      <= '0;
-      queue_refuse_a1_q      <= '0;
-      queue_backlog_a1_q     <= '0;
-      queue_kind_a1_q        <= '0;
-      cap_rd_spare_a1_q      <= '0;
-      cap_wr_spare_a1_q      <= '0;
-      credit_wq_spare_a1_q   <= 1'b0;
-      credit_ar_spare_a1_q   <= 1'b0;
-      credit_wtag_spare_a1_q <= 1'b0;
+      queue_normal_a1_q     <= '0;
+      queue_refuse_a1_q     <= '0;
+      queue_mark_a1_q       <= '0;
+      queue_backlog_a1_q    <= '0;
+      queue_kind_a1_q       <= '0;
+      queue_needs_wq_a1_q   <= '0;
+      queue_needs_ar_a1_q   <= '0;
+      queue_needs_wtag_a1_q <= '0;
+      cap_rd_ok_q           <= '0;
+      cap_wr_ok_q           <= '0;
+      cap_rd_spare_q        <= '0;
+      cap_wr_spare_q        <= '0;
+      credit_wq_ok_q        <= 1'b0;
+      credit_ar_ok_q        <= 1'b0;
+      credit_wtag_ok_q      <= 1'b0;
+      credit_wq_spare_q     <= 1'b0;
+      credit_ar_spare_q     <= 1'b0;
+      credit_wtag_spare_q   <= 1'b0;
     end else begin
-      queue_normal_a1_q      <= queue_normal_a0;
-      queue_refuse_a1_q      <= queue_refuse_a0;
-      queue_backlog_a1_q     <= queue_backlog_a0;
-      queue_kind_a1_q        <= optable_arb_head_kind;
-      cap_rd_spare_a1_q      <= cap_rd_spare_a0;
-      cap_wr_spare_a1_q      <= cap_wr_spare_a0;
-      credit_wq_spare_a1_q   <= credit_wq_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_wq));
-      credit_ar_spare_a1_q   <= credit_ar_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_ar));
-      credit_wtag_spare_a1_q <= credit_wtag_q > CREDIT_W'(1 + (pick_q.valid && pick_q.needs_wtag));
+      queue_normal_a1_q     <= queue_normal_a0;
+      queue_refuse_a1_q     <= queue_refuse_a0;
+      queue_mark_a1_q       <= queue_mark_a0;
+      queue_backlog_a1_q    <= queue_backlog_a0;
+      queue_kind_a1_q       <= optable_arb_head_kind;
+      queue_needs_wq_a1_q   <= queue_needs_wq_a0;
+      queue_needs_ar_a1_q   <= queue_needs_ar_a0;
+      queue_needs_wtag_a1_q <= queue_needs_wtag_a0;
+      cap_rd_ok_q           <= cap_rd_ok_a0;
+      cap_wr_ok_q           <= cap_wr_ok_a0;
+      cap_rd_spare_q        <= cap_rd_spare_a0;
+      cap_wr_spare_q        <= cap_wr_spare_a0;
+      credit_wq_ok_q        <= credit_wq_ok_a0;
+      credit_ar_ok_q        <= credit_ar_ok_a0;
+      credit_wtag_ok_q      <= credit_wtag_ok_a0;
+      credit_wq_spare_q     <= credit_wq_spare_a2;
+      credit_ar_spare_q     <= credit_ar_spare_a2;
+      credit_wtag_spare_q   <= credit_wtag_spare_a2;
     end
   end
 
-  // the queues picked in the last two cycles still show their old head
-  always_comb begin
-    recent_mask_a1 = '0;
-    if (pick_q.valid) begin
-      recent_mask_a1[{pick_q.src, pick_q.slot}] = 1'b1;
-    end
-    if (pick_older_valid_q) begin
-      recent_mask_a1[pick_older_queue_q] = 1'b1;
-    end
+  // stage a1, the slot and channel choice of every source in parallel
+  for (genvar s = 0; s < NUM_SRCS; s++) begin : g_source
+    smie_arb_source u_source (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .queue_normal_a1_q       (queue_normal_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_refuse_a1_q       (queue_refuse_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_mark_a1_q         (queue_mark_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_backlog_a1_q      (queue_backlog_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_kind_a1_q         (queue_kind_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_needs_wq_a1_q     (queue_needs_wq_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_needs_ar_a1_q     (queue_needs_ar_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .queue_needs_wtag_a1_q   (queue_needs_wtag_a1_q[s*SRC_QUEUES+:SRC_QUEUES]),
+        .optable_arb_head_ready  (optable_arb_head_ready[s]),
+        .optable_arb_head_kind   (optable_arb_head_kind[s]),
+        .optable_arb_head_refuse (optable_arb_head_refuse[s]),
+        .credit_wq_room_q        (credit_wq_room_q),
+        .credit_ar_room_q        (credit_ar_room_q),
+        .credit_wtag_room_q      (credit_wtag_room_q),
+        .keystore_arb_slot_usable(keystore_arb_slot_usable),
+        .keystore_arb_slot_hold  (keystore_arb_slot_hold),
+        .keystore_arb_slot_weight(keystore_arb_slot_weight),
+        .source_take_a2          (take_a2[s]),
+        .source_take_normal_a2   (take_normal_a2[s]),
+        .source_refill_a2        (take_refill_a2[s]),
+        .cand_valid_a2_q         (cand_valid_a2_q[s]),
+        .cand_refuse_a2_q        (cand_refuse_a2_q[s]),
+        .cand_mark_a2_q          (cand_mark_a2_q[s]),
+        .cand_strict_a2_q        (cand_strict_a2_q[s]),
+        .cand_refill_a2_q        (cand_refill_a2_q[s]),
+        .cand_waiting_a2_q       (cand_waiting_a2_q[s]),
+        .cand_backlog_a2_q       (cand_backlog_a2_q[s]),
+        .cand_slot_a2_q          (cand_slot_a2_q[s]),
+        .cand_channel_a2_q       (cand_channel_a2_q[s]),
+        .cand_kind_a2_q          (cand_kind_a2_q[s])
+    );
   end
 
-  // a resource taken by the last pick must have a spare unit
-  always_comb begin
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      for (int t = 0; t < NUM_SLOTS; t++) begin
-        smie_op_kind_e kind;
-        logic capped;
-        logic spare_ok;
-        kind = queue_kind_a1_q[s*NUM_SLOTS+t];
-        capped = (s != SRC_MAINT) && (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-        spare_ok = 1'b1;
-        if (pick_q.valid && !pick_q.refuse) begin
-          if (capped && pick_q.capped && pick_q.slot == SLOT_W'(t) &&
-              pick_q.cap_write == (kind != OP_READ)) begin
-            spare_ok &= pick_q.cap_write ? cap_wr_spare_a1_q[t] : cap_rd_spare_a1_q[t];
-          end
-          if (op_needs_wq(kind) && pick_q.needs_wq) begin
-            spare_ok &= credit_wq_spare_a1_q;
-          end
-          if (op_is_read_type(kind) && pick_q.needs_ar) begin
-            spare_ok &= credit_ar_spare_a1_q;
-          end
-          if (op_needs_wtag(kind) && pick_q.needs_wtag) begin
-            spare_ok &= credit_wtag_spare_a1_q;
-          end
-        end
-        queue_normal_ok_a1[s*NUM_SLOTS+t] = queue_normal_a1_q[s*NUM_SLOTS+t] && spare_ok &&
-            !recent_mask_a1[s*NUM_SLOTS+t] && keystore_arb_slot_usable[t] &&
-            !keystore_arb_slot_hold[t];
-      end
-    end
-  end
-
-  assign queue_refuse_ok_a1 = queue_refuse_a1_q & ~recent_mask_a1;
-
-  // mac slot meter, every head may go while a token is held
-  assign meter_now_a1 = meter_q - ((pick_q.valid && !pick_q.refuse) ? $signed(
+  // stage a2, exact gates of every candidate against the last pick
+  assign meter_now_a2 = meter_q - ((pick_q.valid && !pick_q.refuse) ? $signed(
       {{(METER_W - 2) {1'b0}}, pick_q.cost}
   ) : '0);
-  assign meter_ok_a1 = meter_now_a1 >= METER_W'(1);
-  assign normal_gate_a1 = meter_ok_a1 && !keystore_arb_tweak_block;
+  // the same test as meter_now_a2 >= 1, from flags kept beside the meter
+  always_comb begin
+    logic meter_ok;
+    if (!pick_q.valid || pick_q.refuse || pick_q.cost == 2'd0) begin
+      meter_ok = meter_one_q;
+    end else if (pick_q.cost == 2'd1) begin
+      meter_ok = meter_two_q;
+    end else begin
+      meter_ok = 1'b0;
+    end
+    normal_gate_a2 = meter_ok && !keystore_arb_tweak_block;
+  end
 
-  // refusals first
-  assign refuse_queue_a1 = rotate_first(queue_refuse_ok_a1, refuse_ptr_q);
-  assign refuse_pick_a1 = |queue_refuse_ok_a1;
-
-  // second level, slots of every source in parallel
   always_comb begin
     for (int s = 0; s < NUM_SRCS; s++) begin
-      logic [NUM_SLOTS-1:0] eligible;
-      logic [NUM_SLOTS-1:0] waiting;
-      logic [NUM_SLOTS-1:0] positive;
-      logic [NUM_SLOTS-1:0] refilled;
-      logic [NUM_SLOTS-1:0] pool;
-      eligible = queue_normal_ok_a1[s*NUM_SLOTS+:NUM_SLOTS];
-      waiting  = queue_normal_a1_q[s*NUM_SLOTS+:NUM_SLOTS];
-      for (int t = 0; t < NUM_SLOTS; t++) begin
-        positive[t] = slot_deficit_q[s*NUM_SLOTS+t] > 0;
-        refilled[t] =
-            slot_deficit_q[s*NUM_SLOTS+t] + $signed(quantum(keystore_arb_slot_weight[t])) > 0;
+      smie_op_kind_e kind;
+      logic [SLOT_W-1:0] slot;
+      logic same_cap;
+      logic cap_ok;
+      logic credit_ok;
+      kind = cand_kind_a2_q[s];
+      slot = cand_slot_a2_q[s];
+      same_cap = pick_q.valid && pick_q.capped && pick_q.slot == slot &&
+          pick_q.cap_write == (kind != OP_READ);
+      if (!op_capped(s, kind)) begin
+        cap_ok = 1'b1;
+      end else if (kind == OP_READ) begin
+        cap_ok = same_cap ? cap_rd_spare_q[slot] : cap_rd_ok_q[slot];
+      end else begin
+        cap_ok = same_cap ? cap_wr_spare_q[slot] : cap_wr_ok_q[slot];
       end
-      select_level(eligible, waiting, positive, refilled, pool, slot_refill_a1[s]);
-      src_strict_a1[s] = |pool;
-      slot_pick_a1[s]  = rotate_slot((|pool) ? pool : eligible, slot_ptr_q[s]);
-      slot_kind_a1[s]  = queue_kind_a1_q[{SRC_W'(s), slot_pick_a1[s]}];
+      credit_ok = (!op_needs_wq(kind) ||
+                   ((pick_q.valid && pick_q.needs_wq) ? credit_wq_spare_q : credit_wq_ok_q)) &&
+          (!op_is_read_type(kind) ||
+           ((pick_q.valid && pick_q.needs_ar) ? credit_ar_spare_q : credit_ar_ok_q)) &&
+          (!op_needs_wtag(kind) ||
+           ((pick_q.valid && pick_q.needs_wtag) ? credit_wtag_spare_q : credit_wtag_ok_q));
+      src_refuse_ok_a2[s] = cand_valid_a2_q[s] && cand_refuse_a2_q[s] &&
+          (cand_mark_a2_q[s] || !keystore_arb_slot_usable[slot]);
+      src_normal_ok_a2[s] = cand_valid_a2_q[s] && !cand_refuse_a2_q[s] && normal_gate_a2 &&
+          keystore_arb_slot_usable[slot] && !keystore_arb_slot_hold[slot] && cap_ok && credit_ok;
+      src_strict_a2[s] = src_normal_ok_a2[s] && cand_strict_a2_q[s];
+      src_positive_a2[s] = src_deficit_q[s] > 0;
+      // a refill of the last pick is not yet in the deficits the candidate saw
+      src_slot_refill_a2[s] = cand_refill_a2_q[s] &&
+          !(pick_q.valid && pick_q.slot_refill && pick_q.src == SRC_W'(s));
     end
   end
+
+  // refusals first
+  assign refuse_pick_a2  = |src_refuse_ok_a2;
+  assign refuse_first_a2 = rotate_src(src_refuse_ok_a2, refuse_ptr_mask_q);
 
   // first level, sources, borrowing at the second level only when no source can go without
   always_comb begin
-    logic [ NUM_SRCS-1:0] eligible;
-    logic [ NUM_SRCS-1:0] waiting;
-    logic [ NUM_SRCS-1:0] refilled;
-    logic [NUM_SLOTS-1:0] pool;
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      src_eligible_a1[s] = |queue_normal_ok_a1[s*NUM_SLOTS+:NUM_SLOTS];
-      src_backlog_a1[s]  = |queue_backlog_a1_q[s*NUM_SLOTS+:NUM_SLOTS];
-      src_positive_a1[s] = src_deficit_q[s] > 0;
-      waiting[s]         = |queue_normal_a1_q[s*NUM_SLOTS+:NUM_SLOTS];
-      refilled[s]        = src_deficit_q[s] + $signed(quantum(regs_arb_src_weight[s])) > 0;
+    logic [NUM_SRCS-1:0] eligible;
+    logic any_positive;
+    logic held_back;
+    eligible = (|src_strict_a2) ? src_strict_a2 : src_normal_ok_a2;
+    any_positive = |(eligible & src_positive_a2);
+    held_back = |(cand_waiting_a2_q & src_positive_a2);
+    src_refill_a2 = !any_positive && !held_back;
+    if (any_positive) begin
+      normal_first_a2 = rotate_src(eligible & src_positive_a2, src_ptr_mask_q);
+    end else if (!held_back && |(eligible & src_refilled_q)) begin
+      normal_first_a2 = rotate_src(eligible & src_refilled_q, src_ptr_mask_q);
+    end else begin
+      normal_first_a2 = rotate_src(eligible, src_ptr_mask_q);
     end
-    eligible = (|src_strict_a1) ? src_strict_a1 : src_eligible_a1;
-    select_level(NUM_SLOTS'(eligible), NUM_SLOTS'(waiting), NUM_SLOTS'(src_positive_a1),
-                 NUM_SLOTS'(refilled), pool, src_refill_a1);
-    src_pick_a1 = SRC_W'(rotate_slot((|pool) ? pool : NUM_SLOTS'(eligible), SLOT_W'(src_ptr_q)));
   end
 
-  assign normal_pick_a1 = !refuse_pick_a1 && normal_gate_a1 && (|src_eligible_a1);
-  assign pick_queue_a1 = refuse_pick_a1 ? refuse_queue_a1 :
-      {src_pick_a1, slot_pick_a1[src_pick_a1]};
+  assign normal_pick_a2 = !refuse_pick_a2 && (|src_normal_ok_a2);
+  assign take_a2 = refuse_pick_a2 ? refuse_first_a2 : (normal_pick_a2 ? normal_first_a2 : '0);
+  assign take_normal_a2 = refuse_pick_a2 ? '0 : take_a2;
+  assign take_refill_a2 = take_normal_a2 & src_slot_refill_a2;
 
-  // kind of each source's candidate is muxed beside the source choice
-  assign pick_kind_a1 = refuse_pick_a1 ? queue_kind_a1_q[refuse_queue_a1] : slot_kind_a1[src_pick_a1];
-
+  // fields of every candidate are decoded before the source choice and selected by it
   always_comb begin
-    smie_op_kind_e kind;
-    kind = pick_kind_a1;
+    pick_info_t [NUM_SRCS-1:0] field;
     pick_d = '0;
-    pick_d.valid = refuse_pick_a1 || normal_pick_a1;
-    pick_d.refuse = refuse_pick_a1;
-    pick_d.src = pick_queue_a1[QUEUE_W-1:SLOT_W];
-    pick_d.slot = pick_queue_a1[SLOT_W-1:0];
-    pick_d.capped    = normal_pick_a1 && (pick_d.src != SRC_W'(SRC_MAINT)) &&
-        (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-    pick_d.cap_write = kind != OP_READ;
-    pick_d.needs_wq = normal_pick_a1 && op_needs_wq(kind);
-    pick_d.needs_ar = normal_pick_a1 && op_is_read_type(kind);
-    pick_d.needs_wtag = normal_pick_a1 && op_needs_wtag(kind);
-    pick_d.cost = op_mac_cost(kind);
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      field[s] = '0;
+      field[s].src = SRC_W'(s);
+      field[s].slot = cand_slot_a2_q[s];
+      field[s].channel = cand_channel_a2_q[s];
+      field[s].kind = cand_kind_a2_q[s];
+      field[s].cap_write = cand_kind_a2_q[s] != OP_READ;
+      field[s].cost = op_mac_cost(cand_kind_a2_q[s]);
+      if (take_normal_a2[s]) begin
+        field[s].capped = op_capped(s, cand_kind_a2_q[s]);
+        field[s].needs_wq = op_needs_wq(cand_kind_a2_q[s]);
+        field[s].needs_ar = op_is_read_type(cand_kind_a2_q[s]);
+        field[s].needs_wtag = op_needs_wtag(cand_kind_a2_q[s]);
+      end
+      pick_d |= take_a2[s] ? field[s] : '0;
+    end
+    pick_d.valid = refuse_pick_a2 || normal_pick_a2;
+    pick_d.refuse = refuse_pick_a2;
+    pick_d.slot_refill = |take_refill_a2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_q                <= '0;
-      pick_older_valid_q    <= 1'b0;
-      pick_older_queue_q    <= '0;
-      arb_optable_pick_kind <= OP_READ;
+      pick_q <= '0;
     end else begin
-      pick_q                <= pick_d;
-      pick_older_valid_q    <= pick_q.valid;
-      pick_older_queue_q    <= {pick_q.src, pick_q.slot};
-      arb_optable_pick_kind <= pick_kind_a1;
+      pick_q <= pick_d;
     end
   end
 
-  assign arb_optable_pick_valid  = pick_q.valid;
-  assign arb_optable_pick_src    = pick_q.src;
-  assign arb_optable_pick_slot   = pick_q.slot;
-  assign arb_optable_pick_refuse = pick_q.refuse;
+  assign arb_optable_pick_valid   = pick_q.valid;
+  assign arb_optable_pick_src     = pick_q.src;
+  assign arb_optable_pick_slot    = pick_q.slot;
+  assign arb_optable_pick_channel = pick_q.channel;
+  assign arb_optable_pick_refuse  = pick_q.refuse;
+  assign arb_optable_pick_kind    = pick_q.kind;
 
-  // round robin pointers
+  // Credits left after this pick and the last one. The slot choice in the next cycle steers
+  // away from a credit that is gone, and the source choice checks it exactly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_ptr_q    <= '0;
-      slot_ptr_q   <= '0;
-      refuse_ptr_q <= '0;
+      credit_wq_room_q   <= 1'b0;
+      credit_ar_room_q   <= 1'b0;
+      credit_wtag_room_q <= 1'b0;
     end else begin
-      if (normal_pick_a1) begin
-        src_ptr_q <= src_pick_a1;
-        slot_ptr_q[src_pick_a1] <= slot_pick_a1[src_pick_a1];
+      credit_wq_room_q   <= pick_d.needs_wq ? credit_wq_spare_a2 : credit_wq_ok_a0;
+      credit_ar_room_q   <= pick_d.needs_ar ? credit_ar_spare_a2 : credit_ar_ok_a0;
+      credit_wtag_room_q <= pick_d.needs_wtag ? credit_wtag_spare_a2 : credit_wtag_ok_a0;
+    end
+  end
+
+  // round robin pointers, the pointed source goes first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_ptr_mask_q    <= '1;
+      refuse_ptr_mask_q <= '1;
+    end else begin
+      if (normal_pick_a2) begin
+        src_ptr_mask_q <= ~(normal_first_a2 - 1'b1);
       end
-      if (refuse_pick_a1) begin
-        refuse_ptr_q <= (refuse_queue_a1 == QUEUE_W'(NUM_QUEUES - 1)) ? '0 : refuse_queue_a1 + 1'b1;
+      if (refuse_pick_a2) begin
+        refuse_ptr_mask_q <= ~((refuse_first_a2 - 1'b1) | refuse_first_a2);
       end
     end
   end
 
-  // deficits, charged one cycle after the pick
+  // source deficits, charged at the pick, the sums are formed before it is known
   always_comb begin
     for (int s = 0; s < NUM_SRCS; s++) begin
       logic signed [DEFICIT_W-1:0] charged;
+      logic signed [DEFICIT_W-1:0] refilled;
+      logic signed [DEFICIT_W-1:0] refilled_charged;
       charged = src_deficit_q[s];
-      if (pick_q.valid && !pick_q.refuse && pick_q.src == SRC_W'(s) &&
-          charged > DEFICIT_FLOOR) begin
-        charged = charged - $signed(DEFICIT_W'(pick_q.cost));
+      if (charged > DEFICIT_FLOOR) begin
+        charged = charged - $signed(DEFICIT_W'(op_mac_cost(cand_kind_a2_q[s])));
       end
-      src_deficit_d[s] = (normal_pick_a1 && src_refill_a1) ?
-          refill(charged, regs_arb_src_weight[s], src_backlog_a1[s]) : charged;
-    end
-  end
-
-  always_comb begin
-    slot_deficit_d  = slot_deficit_q;
-    slot_deficit_we = '0;
-    if (pick_q.valid && !pick_q.refuse && slot_deficit_q[{pick_q.src, pick_q.slot}] > DEFICIT_FLOOR)
-        begin
-      slot_deficit_we[{pick_q.src, pick_q.slot}] = 1'b1;
-      slot_deficit_d[{pick_q.src, pick_q.slot}] = slot_deficit_q[{pick_q.src, pick_q.slot}] -
-          $signed(DEFICIT_W'(pick_q.cost));
-    end
-    if (normal_pick_a1 && slot_refill_a1[src_pick_a1]) begin
-      for (int t = 0; t < NUM_SLOTS; t++) begin
-        slot_deficit_we[{src_pick_a1, SLOT_W'(t)}] = 1'b1;
-        slot_deficit_d[{
-          src_pick_a1, SLOT_W'(t)
-        }] = refill(
-          slot_deficit_d[{
-            src_pick_a1, SLOT_W'(t)
-          }],
-          keystore_arb_slot_weight[t],
-          queue_backlog_a1_q[{
-            src_pick_a1, SLOT_W'(t)
-          }]
-        );
+      refilled = refill(src_deficit_q[s], regs_arb_src_weight[s], cand_backlog_a2_q[s]);
+      refilled_charged = refill(charged, regs_arb_src_weight[s], cand_backlog_a2_q[s]);
+      if (normal_pick_a2 && src_refill_a2) begin
+        src_deficit_d[s] = take_normal_a2[s] ? refilled_charged : refilled;
+      end else begin
+        src_deficit_d[s] = take_normal_a2[s] ? charged : src_deficit_q[s];
       end
     end
   end
 
+  // the refilled flag lags the deficit by a cycle and only steers the pool after a refill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_deficit_q <= '{default: '0};
+      src_deficit_q  <= '{default: '0};
+      src_refilled_q <= '0;
     end else begin
       src_deficit_q <= src_deficit_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_deficit_q <= '{default: '0};
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (slot_deficit_we[q]) begin
-          slot_deficit_q[q] <= slot_deficit_d[q];
-        end
+      for (int s = 0; s < NUM_SRCS; s++) begin
+        src_refilled_q[s] <= src_deficit_q[s] + $signed(quantum(regs_arb_src_weight[s])) > 0;
       end
     end
   end
@@ -561,11 +565,17 @@ module smie_arb
   end
 
   // meter refill
+  assign meter_d = (meter_now_a2 >= METER_CAP) ? METER_CAP : meter_now_a2 + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meter_q <= METER_CAP;
+      meter_q     <= METER_CAP;
+      meter_one_q <= 1'b1;
+      meter_two_q <= 1'b1;
     end else begin
-      meter_q <= (meter_now_a1 >= METER_CAP) ? METER_CAP : meter_now_a1 + 1'b1;
+      meter_q     <= meter_d;
+      meter_one_q <= meter_d >= METER_W'(1);
+      meter_two_q <= meter_d >= METER_W'(2);
     end
   end
 

@@ -1,6 +1,8 @@
 module smie_optable
   import smie_pkg::*;
-(
+#(
+    localparam int unsigned NUM_CHANNELS = 2
+) (
     input  logic              clk,
     input  logic              rst_n,
     output logic [TIME_W-1:0] optable_ingress_time,
@@ -16,14 +18,15 @@ module smie_optable
     input logic [NUM_SLOTS-1:0][   GEN_W-1:0] keystore_optable_slot_gen,
 
     // queue heads
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready,
-    output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_kind,
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_refuse,
+    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
+    output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind,
+    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse,
 
     // pick from the arbiter
     input logic              arb_optable_pick_valid,
     input logic [ SRC_W-1:0] arb_optable_pick_src,
     input logic [SLOT_W-1:0] arb_optable_pick_slot,
+    input logic              arb_optable_pick_channel,
     input logic              arb_optable_pick_refuse,
 
     // granted operations
@@ -45,7 +48,7 @@ module smie_optable
     output logic              optable_keystore_slot_live
 );
 
-  localparam int unsigned QUEUE_W = SRC_W + SLOT_W;
+  localparam int unsigned QUEUE_W = SRC_W + SLOT_W + 1;
   localparam int unsigned NUM_CPL = 4;
   localparam int unsigned NUM_WAKES = NUM_CPL + 1;
   localparam int unsigned WAKE_ID = NUM_CPL;
@@ -156,7 +159,10 @@ module smie_optable
   );
 
   // merge lookup against every live entry
-  assign merge_queue_m1 = {merge_req_m1_q.src, merge_req_m1_q.slot};
+  // reads and writes queue apart, the channels are not ordered against each other
+  assign merge_queue_m1 = {
+    merge_req_m1_q.src, merge_req_m1_q.slot, op_needs_wq(merge_req_m1_q.kind)
+  };
   assign merge_id_linked_m1 = op_is_upstream_write(
       merge_req_m1_q.kind
   ) || (merge_req_m1_q.kind == OP_READ);
@@ -277,7 +283,7 @@ module smie_optable
 
   // pick
   assign pick_valid_g0 = arb_optable_pick_valid;
-  assign pick_queue_g0 = {arb_optable_pick_src, arb_optable_pick_slot};
+  assign pick_queue_g0 = {arb_optable_pick_src, arb_optable_pick_slot, arb_optable_pick_channel};
 
   always_comb begin
     pick_vec_g0 = '0;
@@ -351,7 +357,9 @@ module smie_optable
     wake_is_id[WAKE_ID] = 1'b1;
     wake_op[WAKE_ID]    = id_wake_op_g1_q;
     for (int k = 0; k < NUM_WAKES; k++) begin
-      wake_queue[k] = {entry_src_q[wake_op[k]], entry_slot_q[wake_op[k]]};
+      wake_queue[k] = {
+        entry_src_q[wake_op[k]], entry_slot_q[wake_op[k]], op_needs_wq(entry_kind_q[wake_op[k]])
+      };
     end
   end
 

@@ -75,11 +75,13 @@ module smie_optable_merge
     return mask;
   endfunction
 
-  // find first free entry, one cycle ahead of its use
+  // Find the next free entry one cycle ahead of its use. The search leaves out the entry
+  // held for the next arrival whether or not it is taken, so it does not wait for the
+  // arrival compare, and an entry that is not taken is kept.
   always_comb begin
     alloc_vec = '0;
     merge_vec = '0;
-    alloc_vec[alloc_op_q] = arrival_take;
+    alloc_vec[alloc_op_q] = alloc_valid_q;
     merge_vec[merge_op_m1_q] = merge_valid_m1_q;
   end
 
@@ -105,8 +107,10 @@ module smie_optable_merge
       alloc_valid_q <= 1'b0;
       alloc_op_q    <= '0;
     end else begin
-      alloc_valid_q <= |free_vec;
-      alloc_op_q    <= free_op;
+      if (arrival_take || !alloc_valid_q) begin
+        alloc_valid_q <= |free_vec;
+        alloc_op_q    <= free_op;
+      end
     end
   end
 

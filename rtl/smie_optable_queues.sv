@@ -1,9 +1,10 @@
 module smie_optable_queues
   import smie_pkg::*;
 #(
-    localparam int unsigned NUM_QUEUES = NUM_SRCS * NUM_SLOTS,
-    localparam int unsigned QUEUE_W    = SRC_W + SLOT_W,
-    localparam int unsigned NUM_WAKES  = 5
+    localparam int unsigned NUM_CHANNELS = 2,
+    localparam int unsigned NUM_QUEUES   = NUM_SRCS * NUM_SLOTS * NUM_CHANNELS,
+    localparam int unsigned QUEUE_W      = SRC_W + SLOT_W + 1,
+    localparam int unsigned NUM_WAKES    = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,10 +36,10 @@ module smie_optable_queues
     input logic [NUM_WAKES-1:0][QUEUE_W-1:0] wake_queue,
 
     // heads
-    output logic          [ NUM_OPS-1:0]                entry_head_q,
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready,
-    output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_kind,
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_refuse
+    output logic          [ NUM_OPS-1:0]                                  entry_head_q,
+    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
+    output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind,
+    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse
 );
 
   // queue records, one flop array per field

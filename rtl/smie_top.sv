@@ -138,12 +138,15 @@ module smie_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SRCS-1:0]                     optable_src_req_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0]      optable_arb_head_ready;
-  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_kind;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0]      optable_arb_head_refuse;
+  // one read and one write queue per source and slot
+  localparam int unsigned NUM_CHANNELS = 2;
+  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready;
+  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind;
+  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse;
   logic                                    arb_optable_pick_valid;
   logic [SRC_W-1:0]                        arb_optable_pick_src;
   logic [SLOT_W-1:0]                       arb_optable_pick_slot;
+  logic                                    arb_optable_pick_channel;
   logic                                    arb_optable_pick_refuse;
   // the pick kind is read by the bound checkers only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -310,6 +313,7 @@ module smie_top
     .arb_optable_pick_valid       (arb_optable_pick_valid),
     .arb_optable_pick_src         (arb_optable_pick_src),
     .arb_optable_pick_slot        (arb_optable_pick_slot),
+    .arb_optable_pick_channel     (arb_optable_pick_channel),
     .arb_optable_pick_refuse      (arb_optable_pick_refuse),
     .optable_tweak_grant_valid    (optable_tweak_grant_valid),
     .optable_tweak_grant          (optable_tweak_grant),
@@ -349,6 +353,7 @@ module smie_top
     .arb_optable_pick_valid   (arb_optable_pick_valid),
     .arb_optable_pick_src     (arb_optable_pick_src),
     .arb_optable_pick_slot    (arb_optable_pick_slot),
+    .arb_optable_pick_channel (arb_optable_pick_channel),
     .arb_optable_pick_refuse  (arb_optable_pick_refuse),
     .arb_optable_pick_kind    (arb_optable_pick_kind)
   );

@@ -2,30 +2,33 @@
 /* verilator lint_off SYNCASYNCNET */
 module smie_arb_chk
   import smie_pkg::*;
-(
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         arb_optable_pick_valid,
-    input logic          [    SRC_W-1:0]                arb_optable_pick_src,
-    input logic          [   SLOT_W-1:0]                arb_optable_pick_slot,
-    input logic                                         arb_optable_pick_refuse,
-    input smie_op_kind_e                                arb_optable_pick_kind,
-    input logic          [ NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready,
-    input logic          [NUM_SLOTS-1:0]                keystore_arb_slot_usable,
-    input logic          [NUM_SLOTS-1:0]                keystore_arb_slot_hold,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0] keystore_arb_slot_max_rd,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0] keystore_arb_slot_max_wr,
-    input logic                                         keystore_arb_tweak_block,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0] cap_rd_count_q,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0] cap_wr_count_q,
-    input logic          [          7:0]                credit_wq_q,
-    input logic          [          7:0]                credit_ar_q,
-    input logic          [          7:0]                credit_wtag_q,
-    input logic signed   [          2:0]                meter_q,
-    input logic          [NUM_PORTS-1:0]                ingress_arb_rdone_valid,
-    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0] ingress_arb_rdone_slot,
-    input logic          [NUM_PORTS-1:0]                ingress_arb_bdone_valid,
-    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0] ingress_arb_bdone_slot
+#(
+    localparam int unsigned NUM_CHANNELS = 2
+) (
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           arb_optable_pick_valid,
+    input logic          [    SRC_W-1:0]                                  arb_optable_pick_src,
+    input logic          [   SLOT_W-1:0]                                  arb_optable_pick_slot,
+    input logic                                                           arb_optable_pick_channel,
+    input logic                                                           arb_optable_pick_refuse,
+    input smie_op_kind_e                                                  arb_optable_pick_kind,
+    input logic          [ NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
+    input logic          [NUM_SLOTS-1:0]                                  keystore_arb_slot_usable,
+    input logic          [NUM_SLOTS-1:0]                                  keystore_arb_slot_hold,
+    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   keystore_arb_slot_max_rd,
+    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   keystore_arb_slot_max_wr,
+    input logic                                                           keystore_arb_tweak_block,
+    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_rd_count_q,
+    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_wr_count_q,
+    input logic          [          7:0]                                  credit_wq_q,
+    input logic          [          7:0]                                  credit_ar_q,
+    input logic          [          7:0]                                  credit_wtag_q,
+    input logic signed   [          2:0]                                  meter_q,
+    input logic          [NUM_PORTS-1:0]                                  ingress_arb_rdone_valid,
+    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0]                   ingress_arb_rdone_slot,
+    input logic          [NUM_PORTS-1:0]                                  ingress_arb_bdone_valid,
+    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0]                   ingress_arb_bdone_slot
 );
 
   logic pick_normal;
@@ -91,9 +94,16 @@ module smie_arb_chk
     pick_normal |-> usable_prev_q[arb_optable_pick_slot] && !hold_prev_q[arb_optable_pick_slot] &&
         !tweak_block_prev_q);
 
+  // reads and writes are picked from their own queues
+  a_pick_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_optable_pick_valid |-> arb_optable_pick_channel == op_needs_wq(
+      arb_optable_pick_kind
+  ));
   a_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_optable_pick_valid |-> optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot]);
+    arb_optable_pick_valid |->
+        optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot][arb_optable_pick_channel]);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -2,27 +2,30 @@
 /* verilator lint_off SYNCASYNCNET */
 module smie_optable_chk
   import smie_pkg::*;
-(
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [ NUM_OPS-1:0]                entry_valid_q,
-    input logic [ NUM_OPS-1:0]                entry_hazard_wait_q,
-    input logic [ NUM_OPS-1:0]                entry_id_wait_q,
-    input logic [ NUM_OPS-1:0]                entry_granted_q,
-    input logic [ NUM_OPS-1:0]                entry_head_q,
-    input logic                               alloc_valid_q,
-    input logic [    OP_W-1:0]                alloc_op_q,
-    input logic                               merge_valid_m1_q,
-    input logic [    OP_W-1:0]                merge_op_m1_q,
-    input logic                               pick_valid_g0,
-    input logic [    OP_W-1:0]                pick_op_g0,
-    input logic [   SRC_W-1:0]                arb_optable_pick_src,
-    input logic [  SLOT_W-1:0]                arb_optable_pick_slot,
-    input logic [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready,
-    input logic [         3:0]                cpl_valid_c1_q,
-    input logic [         3:0][     OP_W-1:0] cpl_op_c1_q,
-    input logic [NUM_SRCS-1:0]                src_optable_req_valid,
-    input logic [NUM_SRCS-1:0]                optable_src_req_ready
+#(
+    localparam int unsigned NUM_CHANNELS = 2
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic [ NUM_OPS-1:0]                                  entry_valid_q,
+    input logic [ NUM_OPS-1:0]                                  entry_hazard_wait_q,
+    input logic [ NUM_OPS-1:0]                                  entry_id_wait_q,
+    input logic [ NUM_OPS-1:0]                                  entry_granted_q,
+    input logic [ NUM_OPS-1:0]                                  entry_head_q,
+    input logic                                                 alloc_valid_q,
+    input logic [    OP_W-1:0]                                  alloc_op_q,
+    input logic                                                 merge_valid_m1_q,
+    input logic [    OP_W-1:0]                                  merge_op_m1_q,
+    input logic                                                 pick_valid_g0,
+    input logic [    OP_W-1:0]                                  pick_op_g0,
+    input logic [   SRC_W-1:0]                                  arb_optable_pick_src,
+    input logic [  SLOT_W-1:0]                                  arb_optable_pick_slot,
+    input logic                                                 arb_optable_pick_channel,
+    input logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
+    input logic [         3:0]                                  cpl_valid_c1_q,
+    input logic [         3:0][     OP_W-1:0]                   cpl_op_c1_q,
+    input logic [NUM_SRCS-1:0]                                  src_optable_req_valid,
+    input logic [NUM_SRCS-1:0]                                  optable_src_req_ready
 );
 
   // allocation only of free entries
@@ -41,7 +44,8 @@ module smie_optable_chk
   // picks only of ready heads
   a_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_g0 |-> optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot]);
+    pick_valid_g0 |->
+        optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot][arb_optable_pick_channel]);
 
   a_pick_head :
   assert property (@(posedge clk) disable iff (!rst_n)

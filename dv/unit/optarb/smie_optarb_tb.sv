@@ -8,6 +8,7 @@ module smie_optarb_tb;
   localparam int unsigned WTAG_DEPTH = 16;
   localparam int unsigned METER_SLACK = 3;
   localparam int unsigned METER_WINDOW = 64;
+  localparam int unsigned NUM_CHANNELS = 2;
   localparam int unsigned MERGE_TO_GRANT_MAX = 6;
   localparam int unsigned CPL_TO_GRANT_MAX = 8;
 
@@ -64,12 +65,13 @@ module smie_optarb_tb;
   logic [NUM_SLOTS-1:0][CAP_W-1:0] slot_max_wr;
   logic tweak_block;
   logic [NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_ready;
-  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_kind;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0] optable_arb_head_refuse;
+  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready;
+  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind;
+  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse;
   logic arb_optable_pick_valid;
   logic [SRC_W-1:0] arb_optable_pick_src;
   logic [SLOT_W-1:0] arb_optable_pick_slot;
+  logic arb_optable_pick_channel;
   logic arb_optable_pick_refuse;
   smie_op_kind_e arb_optable_pick_kind;
   logic optable_tweak_grant_valid;
@@ -104,6 +106,7 @@ module smie_optarb_tb;
       .arb_optable_pick_valid       (arb_optable_pick_valid),
       .arb_optable_pick_src         (arb_optable_pick_src),
       .arb_optable_pick_slot        (arb_optable_pick_slot),
+      .arb_optable_pick_channel     (arb_optable_pick_channel),
       .arb_optable_pick_refuse      (arb_optable_pick_refuse),
       .optable_tweak_grant_valid    (optable_tweak_grant_valid),
       .optable_tweak_grant          (optable_tweak_grant),
@@ -142,6 +145,7 @@ module smie_optarb_tb;
       .arb_optable_pick_valid  (arb_optable_pick_valid),
       .arb_optable_pick_src    (arb_optable_pick_src),
       .arb_optable_pick_slot   (arb_optable_pick_slot),
+      .arb_optable_pick_channel(arb_optable_pick_channel),
       .arb_optable_pick_refuse (arb_optable_pick_refuse),
       .arb_optable_pick_kind   (arb_optable_pick_kind)
   );
@@ -171,6 +175,7 @@ module smie_optarb_tb;
   int cpl_max;
   int done_max;
   int credit_rate;
+  bit wq_hold;
 
   // completions and upstream answers waiting for their cycle
   longint cpl_due[NUM_CPL_PORTS][$];
@@ -440,10 +445,14 @@ module smie_optarb_tb;
       end
     end
 
-    // queue order within source and slot
+    // queue order within source, slot and channel
     foreach (active[i]) begin
       if (reqs[i].merged && !reqs[i].picked && reqs[i].seq < r.seq && reqs[i].src == r.src &&
-          reqs[i].slot == r.slot) begin
+          reqs[i].slot == r.slot && op_needs_wq(
+              reqs[i].kind
+          ) == op_needs_wq(
+              r.kind
+          )) begin
         fail($sformatf("request %0d overtook request %0d of its queue", id, i));
       end
     end
@@ -622,7 +631,7 @@ module smie_optarb_tb;
       wtag_credit <= 1'b1;
     end
     wq_back = 0;
-    for (int i = 0; i < wq_return_due.size() && wq_back < 2; i++) begin
+    for (int i = 0; i < wq_return_due.size() && wq_back < 2 && !wq_hold; i++) begin
       if (wq_return_due[i] <= cycle) begin
         wq_return_due.delete(i);
         wq_back++;
@@ -791,6 +800,7 @@ module smie_optarb_tb;
     cpl_max = 60;
     done_max = 30;
     credit_rate = 2;
+    wq_hold = 1'b0;
     stat_on = 1'b0;
     src_optable_req_valid = '0;
     src_optable_req = '0;
@@ -873,7 +883,8 @@ module smie_optarb_tb;
         "drr_shares",
         "caps_credits",
         "latency",
-        "port_rate"
+        "port_rate",
+        "channel_split"
     }
     :
     '{name};

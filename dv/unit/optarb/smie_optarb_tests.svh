@@ -361,6 +361,41 @@ task automatic test_latency();
     fail("completion to successor grant slower than the pipeline");
 endtask
 
+// reads of a queue go on while the write ahead of them waits for a write queue credit
+task automatic test_channel_split();
+  int write_id;
+  int reads[$];
+  cpl_min   = 5;
+  cpl_max   = 10;
+  trk_share = 1'b1;
+  wq_hold   = 1'b1;
+  for (int t = 0; t < NUM_SLOTS; t++) begin
+    slot_max_rd[t] = CAP_W'(255);
+    slot_max_wr[t] = CAP_W'(255);
+  end
+  for (int i = 0; i < WQ_DEPTH; i++) begin
+    void'(add_request(1, OP_WRITE, 9, 64'h8000 + i, i % 16));
+    step();
+  end
+  // one queue takes a pick every few cycles, the time the new head needs to show
+  run_cycles(400);
+  if (wq_occ != WQ_DEPTH) fail($sformatf("%0d write queue credits in use, not all", wq_occ));
+  write_id = add_request(0, OP_WRITE, 5, 64'hA000, 1);
+  step();
+  for (int i = 0; i < 8; i++) begin
+    reads.push_back(add_request(0, OP_READ, 5, 64'hB000 + i, 2));
+    step();
+  end
+  run_cycles(100);
+  if (reqs[write_id].picked) fail("write picked without a write queue credit");
+  foreach (reads[i]) begin
+    if (!reqs[reads[i]].picked) fail($sformatf("read %0d waited behind the write", i));
+  end
+  wq_hold = 1'b0;
+  drain(5000);
+  if (!reqs[write_id].picked) fail("write never picked after the credits came back");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -375,6 +410,7 @@ task automatic run_test(string name);
     "caps_credits": test_caps_credits();
     "latency": test_latency();
     "port_rate": test_port_rate();
+    "channel_split": test_channel_split();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
