@@ -31,10 +31,10 @@ Units
        response order, R and B output buffers
    * - Op table
      - ``smie_optable``, ``smie_optable_merge``, ``smie_optable_queues``
-     - Merge of five sources, 256 entries, hazard and ID links, per-source
-       per-slot queues, grant stage, refusal output, completions
+     - Merge of five sources, 256 entries, hazard and ID links, queues per
+       source, slot and channel, grant stage, refusal output, completions
    * - Arbiter
-     - ``smie_arb``
+     - ``smie_arb``, ``smie_arb_source``
      - Two-level deficit round robin, refusal picks, caps, credits, MAC-slot
        meter
    * - Key store
@@ -116,9 +116,14 @@ registered live query can miss an entry still in the merge stages when a
 release frees its slot. The models behind these rules are described in
 ``doc/ordering.rst``.
 
-Entries wait in per-(source, slot) FIFO queues threaded through the table, 320
-queues in all. A queue's head is ready when it has no unfinished hazard
-predecessor and no ungranted ID predecessor. A hazard successor is woken when
+Entries wait in FIFO queues threaded through the table, one per source, slot
+and channel, 640 queues in all. The read channel holds OP_READ, OP_SCRUB and
+OP_RAW and the write channel holds the kinds that need a write-queue entry. The
+split keeps a write that waits for a write-queue credit from blocking the reads
+of its slot. It changes no ordering rule, because same-line order is kept by the
+hazard links and the AXI read and write channels are not ordered against each
+other. A queue's head is ready when it has no unfinished hazard predecessor and
+no ungranted ID predecessor. A hazard successor is woken when
 its predecessor completes, and an ID successor when its predecessor is picked.
 
 =============================  ================================================
@@ -137,11 +142,14 @@ entry of the queried slot without the refused mark exists.
 Arbiter
 ~~~~~~~
 
-The arbiter picks one queue head per cycle in two registered stages. The first
-stage (a0) computes for each queue whether its head may go as a refusal or as a
-normal grant. The second (a1) applies the MAC-slot meter and the tweak block and
-picks. A queue picked in either of the two previous cycles is masked, because
-its new head is not yet known.
+The arbiter picks one queue head per cycle in three registered stages. The
+first registers the eligibility of every queue. The second (``smie_arb_source``,
+one per source) chooses a slot and channel of its source, and the read and write
+heads of a slot take turns and share the slot's deficit. The third chooses the
+source and checks caps, credits, meter, hold and usable exactly against the
+picks still in flight. A queue picked in either of the two previous cycles is
+masked, because its new head is not yet known, so one queue is picked at most
+every third cycle.
 
 A head whose slot is not usable (unbound, without a key, or closing) or that
 carries the refused mark is picked as a refusal, ahead of normal picks and in
@@ -533,7 +541,7 @@ The argument orders live operations by merge order.
    * - ID link
      - Grant of an older entry with the same source, channel and ID
    * - Queue order
-     - Grant of the older entries of the same (source, slot) queue
+     - Grant of the older entries of the same (source, slot, channel) queue
    * - Refusal pick
      - The two links above and nothing else
    * - Normal pick

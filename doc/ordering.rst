@@ -167,6 +167,10 @@ Arrivals that meet in the same cycle are ordered by the merge before they reach 
 message model uses one AXI ID. Scenario 3 of the message model uses one slot and one request per port,
 and the pipeline model uses two entries and three arrivals, because larger sizes run past five minutes.
 
+The models keep one queue per source and slot. The op table now splits each of them into a read and a
+write queue, which lets a read pass a write of another line in the same slot. The models have not been
+run again with the split, so that freedom is covered only by the unit and top-level tests.
+
 Results
 -------
 

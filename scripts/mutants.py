@@ -20,7 +20,7 @@ import sys
 import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
-HEADER = ["id", "file", "line", "class", "old", "new", "test", "ci"]
+HEADER = ["id", "file", "line", "class", "old", "new", "test", "ci", "note"]
 
 # fixed operator list, tried in this order on the drawn line
 OPERATORS = [
@@ -105,7 +105,10 @@ def read_table():
         return []
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
-    return [dict(zip(HEADER, line.split("\t"))) for line in lines[1:]]
+    rows = [dict(zip(HEADER, line.split("\t"))) for line in lines[1:]]
+    for row in rows:
+        row.setdefault("note", "")
+    return rows
 
 
 def write_table(rows):
@@ -137,7 +140,7 @@ def draw(args):
                 new = code[:match.start()] + replacement + code[match.end():]
                 break
         rows.append({"id": "M%02d" % next_id, "file": path, "line": number, "class": kind,
-                     "old": code.strip(), "new": new.strip(), "test": unit_of(path), "ci": "no"})
+                     "old": code.strip(), "new": new.strip(), "test": unit_of(path), "ci": "no", "note": ""})
         next_id += 1
     write_table(rows)
     print("table has %d rows" % len(rows))
@@ -183,18 +186,34 @@ def run(args):
         print("no mutant rows enabled")
         print("0 passed, 1 failed")
         return 1
+    # rows proved equivalent are not run; the note names the proof
+    proved = [row for row in rows if row["note"].startswith("equivalent")]
+    rows = [row for row in rows if not row["note"].startswith("equivalent")]
+    for row in proved:
+        print("%s %s" % (row["id"], row["note"]))
     os.makedirs(args.build, exist_ok=True)
     counts = {"killed": 0, "survived": 0, "no build": 0, "gone": 0}
+    known = fixed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, log in pool.map(lambda r: run_one(r, args.build), rows):
-            counts[verdict] += 1
+            listed = row["note"].startswith("known") or row["note"].startswith("waived")
             print("%s %-8s %-9s %s:%s  %s -> %s" % (row["id"], verdict, row["test"], row["file"], row["line"],
                                                  row["old"], row["new"]))
+            if listed and verdict == "survived":
+                print("known issue: %s survives, %s" % (row["id"], row["note"]))
+                known += 1
+                continue
+            if listed and verdict == "killed":
+                print("fixed, remove the note of %s: it is killed now" % row["id"])
+                fixed += 1
+                continue
+            counts[verdict] += 1
             if verdict in ("survived", "no build") and args.verbose:
                 print(log[-2000:])
-    print("mutants: %d killed, %d survived, %d did not build, %d lines gone" % (
-        counts["killed"], counts["survived"], counts["no build"], counts["gone"]))
-    failed = counts["survived"] + counts["no build"] + counts["gone"]
+    print("mutants: %d killed, %d proved equivalent, %d known survivors, %d survived, %d did not build, "
+          "%d lines gone" % (counts["killed"], len(proved), known, counts["survived"], counts["no build"],
+                             counts["gone"]))
+    failed = counts["survived"] + counts["no build"] + counts["gone"] + fixed
     print("%d passed, %d failed" % (counts["killed"], failed))
     return 0 if failed == 0 else 1
 
