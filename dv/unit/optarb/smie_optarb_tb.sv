@@ -176,6 +176,8 @@ module smie_optarb_tb;
   int done_max;
   int credit_rate;
   bit wq_hold;
+  bit wtag_hold;
+  bit rdone_hold[NUM_SLOTS];
 
   // completions and upstream answers waiting for their cycle
   longint cpl_due[NUM_CPL_PORTS][$];
@@ -596,7 +598,7 @@ module smie_optarb_tb;
         int best;
         best = -1;
         foreach (done_due[p][w][i]) begin
-          if (done_due[p][w][i] <= cycle) begin
+          if (done_due[p][w][i] <= cycle && !(w == 0 && rdone_hold[done_slot[p][w][i]])) begin
             best = i;
             break;
           end
@@ -626,7 +628,7 @@ module smie_optarb_tb;
       ar_occ--;
       ar_credit <= 1'b1;
     end
-    if (wtag_occ > 0 && $urandom_range(credit_rate - 1) == 0) begin
+    if (!wtag_hold && wtag_occ > 0 && $urandom_range(credit_rate - 1) == 0) begin
       wtag_occ--;
       wtag_credit <= 1'b1;
     end
@@ -801,6 +803,7 @@ module smie_optarb_tb;
     done_max = 30;
     credit_rate = 2;
     wq_hold = 1'b0;
+    wtag_hold = 1'b0;
     stat_on = 1'b0;
     src_optable_req_valid = '0;
     src_optable_req = '0;
@@ -824,6 +827,7 @@ module smie_optarb_tb;
       slot_weight[t] = WEIGHT_W'(1);
       slot_max_rd[t] = CAP_W'(24);
       slot_max_wr[t] = CAP_W'(12);
+      rdone_hold[t] = 1'b0;
     end
     for (int s = 0; s < NUM_SRCS; s++) src_weight[s] = WEIGHT_W'(1);
     repeat (3) @(negedge clk);
@@ -884,7 +888,12 @@ module smie_optarb_tb;
         "caps_credits",
         "latency",
         "port_rate",
-        "channel_split"
+        "channel_split",
+        "release_reset",
+        "refuse_rotation",
+        "read_cap_reach",
+        "wtag_last",
+        "id_channels"
     }
     :
     '{name};

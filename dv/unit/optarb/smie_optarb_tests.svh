@@ -396,6 +396,177 @@ task automatic test_channel_split();
   if (!reqs[write_id].picked) fail("write never picked after the credits came back");
 endtask
 
+// empty table after reset, then the answer two cycles after the query slot changes
+task automatic test_release_reset();
+  int held_id;
+  rst_n = 1'b0;
+  query_slot = SLOT_W'(5);
+  repeat (3) begin
+    @(negedge clk);
+    if (slot_live !== 1'b0) fail("slot reported live during reset");
+  end
+  rst_n = 1'b1;
+  if (slot_live !== 1'b0) fail("slot reported live at reset release");
+  for (int i = 0; i < 4; i++) begin
+    step();
+    if (slot_live !== 1'b0) fail($sformatf("slot reported live %0d cycles after reset", i + 1));
+  end
+  slot_hold[5] = 1'b1;
+  held_id = add_request(0, OP_READ, 5, 64'h6000, 1);
+  run_cycles(20);
+  if (!reqs[held_id].merged) fail("held request never merged");
+  query_slot = SLOT_W'(6);
+  run_cycles(2);
+  if (slot_live !== 1'b0) fail("empty slot reported live two cycles after the query");
+  query_slot = SLOT_W'(5);
+  run_cycles(2);
+  if (slot_live !== 1'b1) fail("slot with a waiting request not live two cycles after the query");
+  query_slot = SLOT_W'(6);
+  run_cycles(2);
+  if (slot_live !== 1'b0) fail("query answer did not follow the slot within two cycles");
+  slot_hold[5] = 1'b0;
+  drain(2000);
+endtask
+
+// refusals of all sources at once take turns
+task automatic test_refuse_rotation();
+  int order[$];
+  int count[NUM_SRCS];
+  trk_share = 1'b1;
+  for (int s = 0; s < NUM_SRCS; s++) slot_hold[s+1] = 1'b1;
+  for (int i = 0; i < 8; i++) begin
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      void'(add_request(s, (s == SRC_MAINT) ? OP_SCRUB : OP_READ, s + 1, 64'hC000 + 16 * s + i, i));
+    end
+  end
+  run_cycles(100);
+  foreach (reqs[i]) begin
+    if (!reqs[i].merged || reqs[i].picked)
+      fail($sformatf("request %0d not waiting at its slot", i));
+  end
+  for (int s = 0; s < NUM_SRCS; s++) slot_usable[s+1] = 1'b0;
+  drain(2000);
+  order = reqs.find_index() with (item.refused);
+  order.sort() with (reqs[item].t_pick);
+  if (order.size() != reqs.size())
+    fail($sformatf("%0d of %0d requests refused", order.size(), reqs.size()));
+  for (int s = 0; s < NUM_SRCS; s++) count[s] = 0;
+  for (int i = 0; i < 2 * NUM_SRCS && i < order.size(); i++) count[reqs[order[i]].src]++;
+  for (int s = 0; s < NUM_SRCS; s++) begin
+    if (count[s] != 2)
+      fail($sformatf("source %0d took %0d of the first %0d refusals", s, count[s], 2 * NUM_SRCS));
+  end
+endtask
+
+// reads of other ports on uncapped slots, enough to pick in every cycle
+task automatic background_reads();
+  for (int s = 1; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 100;
+    cfg[s].backlog = 24;
+    cfg[s].id_pool = -1;
+    cfg[s].kinds = '{OP_READ};
+    cfg[s].slots = '{4 * s + 36, 4 * s + 37, 4 * s + 38, 4 * s + 39};
+    for (int i = 0; i < 4; i++) slot_max_rd[4*s+36+i] = CAP_W'(255);
+  end
+endtask
+
+// a read cap is filled exactly while a backlog of other slots is picked in every cycle
+task automatic test_read_cap_reach();
+  int caps  [2] = '{1, 3};
+  int picks;
+  credit_rate = 1;
+  cpl_min = 5;
+  cpl_max = 10;
+  done_max = 10;
+  for (int k = 0; k < 2; k++) begin
+    slot_max_rd[30+k] = CAP_W'(caps[k]);
+    rdone_hold[30+k]  = 1'b1;
+    slot_hold[30+k]   = 1'b1;
+    for (int i = 0; i < caps[k] + 3; i++) begin
+      void'(add_request(0, OP_READ, 30 + k, 64'hD000 + 16 * k + i, 8 * k + i));
+    end
+  end
+  for (int s = 1; s < NUM_PORTS; s++) begin
+    for (int i = 0; i < 24; i++) begin
+      int slot;
+      slot = 4 * s + 36 + i % 4;
+      slot_max_rd[slot] = CAP_W'(255);
+      slot_hold[slot] = 1'b1;
+      void'(add_request(s, OP_READ, slot, 64'hD100 + 32 * s + i, i));
+    end
+  end
+  run_cycles(150);
+  for (int t = 40; t < 52; t++) slot_hold[t] = 1'b0;
+  run_cycles(6);
+  slot_hold[30] = 1'b0;
+  slot_hold[31] = 1'b0;
+  run_cycles(50);
+  picks = 0;
+  foreach (reqs[i]) picks += reqs[i].picked;
+  $display("  read_cap_reach: %0d picks, slot 30 holds %0d reads, slot 31 holds %0d", picks,
+           rd_out[30], rd_out[31]);
+  for (int k = 0; k < 2; k++) begin
+    if (rd_out[30+k] != caps[k]) begin
+      fail($sformatf("slot %0d holds %0d reads out, cap %0d", 30 + k, rd_out[30+k], caps[k]));
+    end
+    rdone_hold[30+k] = 1'b0;
+  end
+  drain(20000);
+endtask
+
+// the last write tag credit is used while reads are picked in every cycle
+task automatic test_wtag_last();
+  int writes  [$];
+  int last_id;
+  credit_rate = 1;
+  cpl_min = 5;
+  cpl_max = 10;
+  done_max = 10;
+  wtag_hold = 1'b1;
+  for (int i = 0; i < WTAG_DEPTH - 1; i++) begin
+    writes.push_back(add_request(0, OP_WRITE, 1 + i % 5, 64'hE000 + i, i));
+    step();
+  end
+  foreach (writes[i]) wait_picked(writes[i], 200);
+  if (wtag_occ != WTAG_DEPTH - 1) fail($sformatf("%0d write tag credits in use", wtag_occ));
+  background_reads();
+  run_cycles(100);
+  last_id = add_request(0, OP_WRITE, 6, 64'hE100, 20);
+  run_cycles(150);
+  if (!reqs[last_id].picked) fail("write not picked with one write tag credit left");
+  wtag_hold = 1'b0;
+  drain(20000);
+endtask
+
+// the same id on another channel never waits, on the same channel it keeps its order
+task automatic test_id_channels();
+  int blocked_id;
+  int free_id;
+  int reads[$];
+  slot_hold[8] = 1'b1;
+  blocked_id   = add_request(0, OP_WRITE, 8, 64'hF000, 5);
+  step();
+  free_id = add_request(0, OP_READ, 9, 64'hF001, 5);
+  wait_picked(free_id, 100);
+  if (reqs[blocked_id].picked) fail("write picked on a held slot");
+  slot_hold[8] = 1'b0;
+  wait_picked(blocked_id, 100);
+  slot_hold[8] = 1'b1;
+  blocked_id   = add_request(1, OP_READ, 8, 64'hF002, 6);
+  step();
+  free_id = add_request(1, OP_WRITE, 9, 64'hF003, 6);
+  wait_picked(free_id, 100);
+  if (reqs[blocked_id].picked) fail("read picked on a held slot");
+  step();
+  reads.push_back(add_request(1, OP_READ, 10, 64'hF004, 6));
+  run_cycles(100);
+  if (reqs[reads[0]].picked) fail("read overtook an older same-id read of another slot");
+  slot_hold[8] = 1'b0;
+  drain(2000);
+  expect_order('{blocked_id, reads[0]}, "same id reads over two slots");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -411,6 +582,11 @@ task automatic run_test(string name);
     "latency": test_latency();
     "port_rate": test_port_rate();
     "channel_split": test_channel_split();
+    "release_reset": test_release_reset();
+    "refuse_rotation": test_refuse_rotation();
+    "read_cap_reach": test_read_cap_reach();
+    "wtag_last": test_wtag_last();
+    "id_channels": test_id_channels();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
