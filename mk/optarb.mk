@@ -2,7 +2,6 @@
 
 OPTARB_BUILD := $(or $(BUILD),build)/optarb
 OPTARB_BIN := $(OPTARB_BUILD)/obj/smie_optarb_tb
-OPTARB_SEED ?= 1
 OPTARB_TEST ?= all
 
 OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_queues.sv rtl/smie_optable.sv
@@ -22,8 +21,18 @@ $(OPTARB_BIN): $(OPTARB_DEPS)
 
 .PHONY: test-optarb lint-optarb
 
+# two seeds, because random initial values reach different reset-time corners
+OPTARB_SEEDS ?= 1 2
+
 test-optarb: $(OPTARB_BIN)
-	$(OPTARB_BIN) +verilator+rand+reset+2 +verilator+seed+$(OPTARB_SEED) +test=$(OPTARB_TEST)
+	@pass=0; fail=0; status=0; for seed in $(OPTARB_SEEDS); do \
+	  $(OPTARB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$(OPTARB_TEST) \
+	    > $(OPTARB_BUILD)/seed_$$seed.log 2>&1 || status=1; \
+	  cat $(OPTARB_BUILD)/seed_$$seed.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(OPTARB_BUILD)/seed_$$seed.log | tail -n 1); \
+	  if [ -z "$$line" ]; then fail=$$((fail + 1)); status=1; continue; fi; \
+	  pass=$$((pass + $${line%% passed*})); f=$${line#*passed, }; fail=$$((fail + $${f%% failed*})); \
+	done; echo "$$pass passed, $$fail failed"; exit $$status
 
 lint-optarb:
 	verilator --lint-only -Wall rtl/smie_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) \

@@ -182,6 +182,8 @@ def run_one(row, build):
 
 def run(args):
     rows = [row for row in read_table() if args.all or row["ci"] == "yes"]
+    if args.rows:
+        rows = [row for row in rows if row["id"] in args.rows.split(",")]
     if not rows:
         print("no mutant rows enabled")
         print("0 passed, 1 failed")
@@ -229,6 +231,7 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--verbose", action="store_true")
+    run_parser.add_argument("--rows", default="", help="comma-separated row ids")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 

@@ -443,6 +443,25 @@ module smie_regs_tb;
     command(0, CMD_SLOT_RELEASE, STATUS_NOT_BOUND, "host release of a free slot");
   endtask
 
+  // a register-block command holds BUSY for about four cycles, so the status read right
+  // after the command write and the one after it both still see it running
+  task automatic test_local_busy();
+    logic [APB_DATA_W-1:0] status;
+
+    wr(0, REG_ARG_PORT, 32'd3);
+    wr(0, REG_ARG_WEIGHT, 32'd5);
+    wr(0, REG_CMD, 32'(CMD_PORT_WEIGHT));
+    for (int r = 0; r < 2; r++) begin
+      rd(0, REG_CMD_STATUS, status);
+      check(
+          status[CMD_STATUS_BUSY_SHIFT] &&
+              (status[CMD_STATUS_CODE_SHIFT+:CMD_STATUS_CODE_WIDTH] == STATUS_BUSY),
+          $sformatf("port weight still running at status read %0d: %h", r, status));
+    end
+    poll(0, STATUS_OK, "port 3 weight");
+    expect_read(0, REG_PORT_WEIGHT_3, 32'd5, "port 3 weight register");
+  endtask
+
   // a key load that waits on key use, with commands of other pages running beside it
   task automatic test_busy();
     logic [APB_DATA_W-1:0] data;
@@ -591,6 +610,7 @@ module smie_regs_tb;
 
     test_map();
     test_commands();
+    test_local_busy();
     test_busy();
     test_faults();
 
