@@ -25,7 +25,8 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Critical
      - The drain waits until every granted operation of the slot has passed its
        last key use, and the tag compare checks the generation
-     - ``top_key_reload``, ``top_keyload_scrub``
+     - ``top_key_reload``, ``top_keyload_rready_stall``. ``top_keyload_scrub``
+       waits for the scrubber, which is not built
    * - 2
      - Slot 12 of domain 3 is released with requests queued, rebound to domain 5
        and loaded. The queued write is tagged under domain 5's key, a queued
@@ -60,14 +61,15 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - The limit of 64 writes counts from AW to B. The grant reserves only an
        entry of the 64-line write queue
-     - ``top_throughput``, ``top_fairness``
+     - ``top_throughput``, ``top_fairness`` (both below target, see the known
+       issues)
    * - 6
      - Slot caps held to downstream completion limit a slot with ``max_wr=12`` to
        about 0.077 writes per cycle, and four ports of one slot each to about
        0.62 lines per cycle
      - Major
      - Caps count from grant to the upstream answer
-     - ``top_throughput``
+     - ``top_throughput`` (0.906 of the 0.95 target, see the known issues)
    * - 7
      - Port 1 reads with one ID on slot 8 (weight 1) and slot 9 (weight 7). The
        slot-9 read is granted first and its verified line waits about 36 cycles
@@ -75,7 +77,7 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - A request is granted only after every older request with the same port,
        channel and ID
-     - ``top_latency``
+     - ``top_latency`` (24 cycles at the load reached, which is below 90%)
    * - 8
      - The unloaded latency count left out the response buffer write, the
        release pick and the R output register, which leaves no margin
@@ -90,7 +92,7 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - A refused operation still waits for its hazard and ID predecessors and
        skips only weight, cap, credit and MAC-slot conditions
-     - ``top_refused_between``
+     - ``top_refused_between``, unit tests ``refuse_chain`` and ``refuse_id``
    * - 10
      - A read verified under the old key waits for same-ID order, the key load
        completes, and the line is then released clean after the load
@@ -104,14 +106,15 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - Any head is eligible while the meter holds a token, and the full cost is
        subtracted at the pick, so the meter may reach -1
-     - ``top_pwrite_progress``, ``top_fairness``
+     - ``top_pwrite_progress``, unit test ``pwrite_meter``, ``top_fairness``
+       (fails, see the known issues)
    * - 12
      - A master keeps sending requests on a slot being released. Each new
        operation of the slot counts as live, and the release does not complete
      - Major
      - Operations merged after the release began are marked refused, stay
        refused after a rebind, and are not counted by the release
-     - ``top_release_busy``
+     - ``top_release_busy``, unit test ``release_live``
    * - 13
      - A partial write that fails its check, or a refused write, marks a running
        search stale although the line never changed, and a partial write's
@@ -119,4 +122,4 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Minor
      - A partial write makes a search stale only once its old line has passed,
        a refusal does not, and a full write does so at its grant
-     - ``top_search_stale``
+     - ``top_search_stale``, not written yet because the search is not built
