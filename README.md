@@ -114,10 +114,10 @@ targets are the requirements' figures.
 | Same, `smie_tweak` (83,399 cells) | at least 0 | +864 ps | `make synth-unit SYN_UNIT=smie_tweak` |
 | `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
 
-`make test` ends with 122,637 passed and 0 failed checks. The unit testbenches
-count individual checks (crypto 99,209, key store and registers 23,113,
+`make test` ends with 122,671 passed and 0 failed checks. The unit testbenches
+count individual checks (crypto 99,209, key store and registers 23,124,
 register header 218) or tests (ingress and downstream port 23, op table and
-arbiter 13, write path and read verifier 17), and the top-level suite counts 44
+arbiter 18 on each of two seeds, write path and read verifier 17), and the top-level suite counts 44
 passing tests on the default and the minimal build. Three further top-level
 tests fail and are listed as known issues. `make lint` and `make elab` are clean
 on both builds. `make model` passed all five model runs (state counts in
@@ -176,4 +176,4 @@ pass fails the run until it is removed from the list.
 - The fakeregfile macros do not define a read of the address written in the
   same cycle. The RAM wrappers' behavioural models return the old word, and no
   unit relies on it, but the macros' behaviour has not been confirmed.
-- `make ci` takes about 17 minutes on 8 cores, against an aim of ten.
+- `make ci` takes about 15 minutes on 8 cores, against an aim of ten.
