@@ -1,0 +1,32 @@
+# correction search unit testbench
+
+SEARCH_BUILD := $(or $(BUILD),build)/search
+SEARCH_BIN := $(SEARCH_BUILD)/obj/smie_search_tb
+
+SEARCH_SRC := rtl/smie_pkg.sv rtl/smie_regs_pkg.sv rtl/smie_sbox.sv rtl/smie_aes_round.sv \
+  rtl/smie_aes_key_step.sv rtl/smie_search_pkg.sv rtl/smie_search_aes.sv rtl/smie_search_jobs.sv \
+  rtl/smie_search_ctrl.sv rtl/smie_search_ahead.sv rtl/smie_search_feed.sv rtl/smie_search.sv
+SEARCH_CHK := rtl/chk/smie_search_chk.sv rtl/chk/smie_search_bind.sv
+SEARCH_TB := dv/unit/search/smie_search_tb_pkg.sv dv/unit/search/smie_search_tb.sv \
+  dv/unit/search/smie_search_exit.cpp
+SEARCH_DEPS := $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB) dv/unit/search/smie_search_tests.svh \
+  dv/tb/smie_tb_aes.svh mk/search.mk
+
+$(SEARCH_BIN): $(SEARCH_DEPS)
+	@mkdir -p $(SEARCH_BUILD)/obj
+	verilator --binary --timing --assert -j $(or $(JOBS),3) -O3 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-initial unique --x-assign unique -Idv/unit/search -Idv/tb \
+	  --top-module smie_search_tb --Mdir $(SEARCH_BUILD)/obj -o smie_search_tb \
+	  $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB)
+
+.PHONY: test-search search-w3
+
+# small weights only, the weight-2 jobs keep the run near a minute
+test-search: $(SEARCH_BIN)
+	@$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=all \
+	  > $(SEARCH_BUILD)/test.log 2>&1; status=$$?; cat $(SEARCH_BUILD)/test.log; \
+	  grep -qE '^[0-9]+ passed, [0-9]+ failed' $(SEARCH_BUILD)/test.log || status=1; exit $$status
+
+# one full weight-3 fix, about 22.4 million cycles
+search-w3: $(SEARCH_BIN)
+	$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=w3

@@ -1,0 +1,130 @@
+module smie_search_chk
+  import smie_pkg::*;
+  import smie_regs_pkg::*;
+  import smie_search_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   regs_search_cmd_valid,
+    input logic                [    DOMAIN_W-1:0] regs_search_cmd_page,
+    input logic                                   search_regs_done_valid,
+    input logic                [    DOMAIN_W-1:0] search_regs_done_page,
+    // the flip indices themselves are checked by the testbenches
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_search_result_t                    search_regs_done_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                   search_keystore_rd_en,
+    input logic                                   keystore_search_block,
+    input logic                                   search_maint_req_valid,
+    input smie_req_t                              search_maint_req,
+    input logic                                   maint_search_req_ready,
+    input logic                                   ctrl_jobs_busy,
+    input logic                [       KEY_W-1:0] ctrl_key_k1,
+    input logic                [       KEY_W-1:0] ctrl_key_k2,
+    input logic                                   ahead_feed_valid,
+    input smie_search_tag_t                       ahead_feed_tag,
+    input logic                                   feed_ahead_pop,
+    input smie_search_tag_t                       feed_ahead_pop_tag,
+    input logic                                   ahead_push,
+    input logic                [ AHEAD_CNT_W-1:0] ahead_count,
+    input logic                [ AHEAD_CNT_W-1:0] ahead_reserved,
+    input logic                                   feed_b_valid,
+    input smie_search_pos_t                       feed_b_pos,
+    input logic                [MAX_WEIGHT_W-1:0] jobs_ctrl_limit
+);
+
+  // the reset is used only as an asynchronous flop reset, so properties wait on this flop
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  // jobs accepted and not yet ended, one per page
+  logic [NUM_DOMAINS-1:0] running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        if (regs_search_cmd_valid && (regs_search_cmd_page == DOMAIN_W'(d))) begin
+          running_q[d] <= 1'b1;
+        end else if (search_regs_done_valid && (search_regs_done_page == DOMAIN_W'(d))) begin
+          running_q[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  search_cmd_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      regs_search_cmd_valid |-> !running_q[regs_search_cmd_page]);
+
+  search_done_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid |-> running_q[search_regs_done_page]);
+
+  // result codes and flip registers
+  search_done_code_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid |-> search_regs_done_result.code inside {
+      CORRECT_FIXED, CORRECT_NONE, CORRECT_AMBIGUOUS, CORRECT_STALE});
+
+  search_done_flips_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid && (search_regs_done_result.code != CORRECT_FIXED)
+      |-> (search_regs_done_result.flip_valid == '0) && (search_regs_done_result.data_weight == '0));
+
+  search_done_weight_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid |-> search_regs_done_result.flip_valid
+      == MAX_FLIPS'((1 << search_regs_done_result.data_weight) - 1));
+
+  // key copy, never read while the key store writes
+  search_key_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_keystore_rd_en |-> !keystore_search_block);
+
+  search_key_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      !ctrl_jobs_busy |-> (ctrl_key_k1 == '0) && (ctrl_key_k2 == '0));
+
+  // maintenance request held until taken
+  search_req_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_maint_req_valid && !maint_search_req_ready
+      |=> search_maint_req_valid && $stable(
+      search_maint_req
+  ));
+
+  search_req_kind_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_maint_req_valid |-> (search_maint_req.kind inside {OP_RAW, OP_WBACK})
+      && (search_maint_req.trk < TRK_W'(NUM_DOMAINS)) && (search_maint_req.src == '0)
+      && (search_maint_req.axi_id == '0) && (search_maint_req.arrival == '0));
+
+  // the run-ahead fifo serves the outer sets in order
+  search_fifo_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      feed_ahead_pop |-> ahead_feed_valid && (ahead_feed_tag == feed_ahead_pop_tag));
+
+  // room is reserved at issue, so a push always fits
+  search_fifo_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      (ahead_count <= ahead_reserved) && (ahead_reserved <= AHEAD_CNT_W'(AHEAD_DEPTH))
+      && (!ahead_push || (ahead_count != AHEAD_CNT_W'(AHEAD_DEPTH))));
+
+  // candidates stay within the weight limit and keep their indices ordered
+  search_cand_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      feed_b_valid |-> (feed_b_pos.weight <= jobs_ctrl_limit)
+      && ((feed_b_pos.weight < 2'd2) || (feed_b_pos.first < feed_b_pos.inner))
+      && ((feed_b_pos.weight < 2'd3) || (feed_b_pos.first < feed_b_pos.second
+      && feed_b_pos.second < feed_b_pos.inner)));
+
+endmodule
