@@ -1,0 +1,1 @@
+bind smie_maint smie_maint_chk u_maint_chk (.*);
