@@ -22,11 +22,12 @@ KEYSTORE_RTL := \
 KEYSTORE_TBS := \
   smie_keystore_tb:smie_keystore_tb: \
   smie_keystore_tb_minimal:smie_keystore_tb:-GHAS_SEARCH=0 \
-  smie_regs_tb:smie_regs_tb:
+  smie_regs_tb:smie_regs_tb: \
+  smie_regs_tb_minimal:smie_regs_tb:-GMINIMAL=1
 KEYSTORE_NAMES := $(foreach tb,$(KEYSTORE_TBS),$(word 1,$(subst :, ,$(tb))))
 
 # the testbenches are not held to the rtl lint rules
-KEYSTORE_VFLAGS := --binary --timing --assert -j 0 \
+KEYSTORE_VFLAGS := --binary --timing --assert -j $(JOBS) \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style
 

@@ -33,9 +33,31 @@ module smie_regs
     // slot table, for owner checks and status
     input logic [NUM_SLOTS-1:0]               keystore_regs_slot_bound,
     input logic [NUM_SLOTS-1:0][DOMAIN_W-1:0] keystore_regs_slot_domain,
+    input logic [NUM_SLOTS-1:0]               keystore_regs_slot_usable,
 
     // arbitration weights
     output logic [NUM_SRCS-1:0][WEIGHT_W-1:0] regs_arb_src_weight,
+
+    // initializer jobs
+    output logic                             regs_init_cmd_valid,
+    output smie_range_cmd_t                  regs_init_cmd,
+    input  logic                             init_regs_cmd_ready,
+    input  logic                             init_regs_done_valid,
+    input  logic              [DOMAIN_W-1:0] init_regs_done_page,
+    input  smie_regs_status_e                init_regs_done_status,
+
+    // scrub regions and patrol control
+    output logic                                   regs_scrub_cmd_valid,
+    output smie_range_cmd_t                        regs_scrub_cmd,
+    output logic                                   regs_scrub_enable,
+    output logic            [SCRUB_INTERVAL_W-1:0] regs_scrub_interval,
+
+    // correction jobs
+    output logic                               regs_search_cmd_valid,
+    output smie_search_cmd_t                   regs_search_cmd,
+    input  logic                               search_regs_done_valid,
+    input  logic                [DOMAIN_W-1:0] search_regs_done_page,
+    input  smie_search_result_t                search_regs_done_result,
 
     // fault queues
     output logic                                        regs_faultq_pop_valid,
@@ -54,13 +76,12 @@ module smie_regs
   localparam int unsigned KEY_WORDS = KEY_W / APB_DATA_W;
   localparam int unsigned BASE_LO_W = ARG_BASE_LO_WIDTH;
   localparam int unsigned BASE_HI_W = ARG_BASE_HI_WIDTH;
-  localparam int unsigned LINES_W = ARG_LINES_WIDTH;
-  localparam int unsigned MAX_WEIGHT_W = ARG_MAX_WEIGHT_WIDTH;
   localparam int unsigned PORT_ARG_W = ARG_PORT_WIDTH;
   localparam int unsigned INTERVAL_W = SCRUB_INTERVAL_CYCLES_WIDTH;
   localparam int unsigned ADDR_LO_LINE_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned ADDR_HI_LINE_W = LINE_W - ADDR_LO_LINE_W;
   localparam int unsigned LOCAL_WAIT_W = 2;
+  localparam int unsigned JOB_CNT_W = $clog2(NUM_PAGES + 1);
 
   // The fault queue shows a pop in its count and head a cycle or two after the pulse, so a
   // local command keeps its page busy for three more cycles before the next one is taken.
@@ -88,73 +109,105 @@ module smie_regs
   } smie_regs_fault_t;
 
   // apb
-  logic                                                                 apb_access;
-  logic                                                                 apb_write_fire;
-  logic               [    DOMAIN_W-1:0]                                apb_page;
-  logic               [REG_OFFSET_W-1:0]                                apb_offset;
-  logic                                                                 apb_host;
-  logic                                                                 apb_mapped;
-  logic                                                                 apb_host_only;
-  logic               [  APB_DATA_W-1:0]                                apb_rdata_s0;
-  logic               [  APB_DATA_W-1:0]                                apb_rdata_q;
-  logic                                                                 apb_error_q;
-  logic                                                                 reg_write;
-  logic                                                                 page_write;
+  logic                                                                    apb_access;
+  logic                                                                    apb_write_fire;
+  logic               [    DOMAIN_W-1:0]                                   apb_page;
+  logic               [REG_OFFSET_W-1:0]                                   apb_offset;
+  logic                                                                    apb_host;
+  logic                                                                    apb_mapped;
+  logic                                                                    apb_host_only;
+  logic               [  APB_DATA_W-1:0]                                   apb_rdata_s0;
+  logic               [  APB_DATA_W-1:0]                                   apb_rdata_q;
+  logic                                                                    apb_error_q;
+  logic                                                                    reg_write;
+  logic                                                                    page_write;
 
   // per page state
-  smie_regs_args_t    [   NUM_PAGES-1:0]                                args_q;
-  logic               [   NUM_PAGES-1:0][KEY_WORDS-1:0][APB_DATA_W-1:0] key1_q;
-  logic               [   NUM_PAGES-1:0][KEY_WORDS-1:0][APB_DATA_W-1:0] key2_q;
-  logic               [   NUM_PAGES-1:0]                                busy_q;
-  smie_regs_cmd_e     [   NUM_PAGES-1:0]                                opcode_q;
-  smie_regs_status_e  [   NUM_PAGES-1:0]                                code_q;
-  logic               [   NUM_PAGES-1:0]                                ks_pending_q;
-  logic               [   NUM_PAGES-1:0]                                local_pending_q;
-  logic               [   NUM_PAGES-1:0]                                irq_enable_q;
-  logic               [   NUM_PAGES-1:0]                                irq_q;
-  smie_regs_fault_t   [   NUM_PAGES-1:0]                                fault_q;
-  smie_regs_correct_e [   NUM_PAGES-1:0]                                correct_q;
+  smie_regs_args_t    [   NUM_PAGES-1:0]                                   args_q;
+  logic               [   NUM_PAGES-1:0][   KEY_WORDS-1:0][APB_DATA_W-1:0] key1_q;
+  logic               [   NUM_PAGES-1:0][   KEY_WORDS-1:0][APB_DATA_W-1:0] key2_q;
+  logic               [   NUM_PAGES-1:0]                                   busy_q;
+  smie_regs_cmd_e     [   NUM_PAGES-1:0]                                   opcode_q;
+  smie_regs_status_e  [   NUM_PAGES-1:0]                                   code_q;
+  logic               [   NUM_PAGES-1:0]                                   ks_pending_q;
+  logic               [   NUM_PAGES-1:0]                                   local_pending_q;
+  logic               [   NUM_PAGES-1:0]                                   irq_enable_q;
+  logic               [   NUM_PAGES-1:0]                                   irq_q;
+  smie_regs_fault_t   [   NUM_PAGES-1:0]                                   fault_q;
+  smie_regs_correct_e [   NUM_PAGES-1:0]                                   correct_q;
+  logic               [   NUM_PAGES-1:0][MAX_WEIGHT_W-1:0]                 correct_weight_q;
+  logic               [   NUM_PAGES-1:0][   MAX_FLIPS-1:0]                 flip_valid_q;
+  logic               [   NUM_PAGES-1:0][   MAX_FLIPS-1:0][    FLIP_W-1:0] flip_q;
+  logic               [   NUM_PAGES-1:0]                                   init_active_q;
+
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [   NUM_PAGES-1:0]                                   job_pending_q;
+  logic                                                                    job_push_ready;
+  logic               [   JOB_CNT_W-1:0]                                   job_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // host state
-  logic               [    NUM_SRCS-1:0][ WEIGHT_W-1:0]                 src_weight_q;
-  logic                                                                 scrub_enable_q;
-  logic               [  INTERVAL_W-1:0]                                scrub_interval_q;
+  logic               [    NUM_SRCS-1:0][    WEIGHT_W-1:0]                 src_weight_q;
+  logic                                                                    scrub_enable_q;
+  logic               [  INTERVAL_W-1:0]                                   scrub_interval_q;
 
   // command write
-  logic                                                                 cmd_write;
-  smie_regs_cmd_e                                                       cmd_write_opcode;
-  logic                                                                 cmd_write_ks;
+  logic                                                                    cmd_write;
+  smie_regs_cmd_e                                                          cmd_write_opcode;
+  logic                                                                    cmd_write_ks;
+  logic                                                                    cmd_write_job;
 
   // key store commands, at most one in progress per page
-  logic               [   NUM_PAGES-1:0]                                ks_active_q;
-  logic                                                                 ks_issue;
-  logic               [    DOMAIN_W-1:0]                                ks_issue_page;
-  logic               [    DOMAIN_W-1:0]                                ks_rr_q;
-  logic                                                                 ks_cmd_valid_q;
-  smie_ks_cmd_t                                                         ks_cmd_q;
-  smie_ks_cmd_t                                                         ks_issue_cmd;
-  logic                                                                 ks_done;
-  smie_regs_status_e                                                    ks_done_code;
+  logic               [   NUM_PAGES-1:0]                                   ks_active_q;
+  logic                                                                    ks_issue;
+  logic               [    DOMAIN_W-1:0]                                   ks_issue_page;
+  logic               [    DOMAIN_W-1:0]                                   ks_rr_q;
+  logic                                                                    ks_cmd_valid_q;
+  smie_ks_cmd_t                                                            ks_cmd_q;
+  smie_ks_cmd_t                                                            ks_issue_cmd;
+  logic                                                                    ks_done;
+  smie_regs_status_e                                                       ks_done_code;
 
   // local engine
-  logic                                                                 local_active_q;
-  logic               [    DOMAIN_W-1:0]                                local_page_q;
-  logic               [LOCAL_WAIT_W-1:0]                                local_wait_q;
-  smie_regs_status_e                                                    local_code_q;
-  logic                                                                 local_issue;
-  logic               [    DOMAIN_W-1:0]                                local_issue_page;
-  logic               [    DOMAIN_W-1:0]                                local_rr_q;
-  smie_regs_status_e                                                    local_issue_code;
-  logic               [  PORT_ARG_W-1:0]                                local_port;
-  logic               [    WEIGHT_W-1:0]                                local_weight;
-  logic                                                                 local_done;
-  logic                                                                 weight_write;
-  logic                                                                 pop_issue;
-  logic                                                                 correct_issue;
-  logic                                                                 pop_valid_q;
-  logic               [    DOMAIN_W-1:0]                                pop_domain_q;
-  logic                                                                 clear_valid_q;
-  logic               [    DOMAIN_W-1:0]                                clear_domain_q;
+  logic                                                                    local_active_q;
+  logic               [    DOMAIN_W-1:0]                                   local_page_q;
+  logic               [LOCAL_WAIT_W-1:0]                                   local_wait_q;
+  smie_regs_status_e                                                       local_code_q;
+  logic                                                                    local_issue;
+  logic               [    DOMAIN_W-1:0]                                   local_issue_page;
+  logic               [    DOMAIN_W-1:0]                                   local_rr_q;
+  smie_regs_status_e                                                       local_issue_code;
+  logic               [  PORT_ARG_W-1:0]                                   local_port;
+  logic               [    WEIGHT_W-1:0]                                   local_weight;
+  logic                                                                    local_done;
+  logic                                                                    weight_write;
+  logic                                                                    pop_issue;
+  logic                                                                    pop_valid_q;
+  logic               [    DOMAIN_W-1:0]                                   pop_domain_q;
+  logic                                                                    clear_valid_q;
+  logic               [    DOMAIN_W-1:0]                                   clear_domain_q;
+
+  // maintenance jobs, checked in the order of their command writes
+  logic                                                                    job_head_valid;
+  logic               [    DOMAIN_W-1:0]                                   job_head_page;
+  logic                                                                    job_issue;
+  smie_regs_status_e                                                       job_code;
+  logic                                                                    job_done;
+  logic                                                                    job_slot_owned;
+  logic                                                                    job_slot_usable;
+  logic                                                                    job_past_top;
+  logic                                                                    job_lines_zero;
+  logic               [      LINE_W-1:0]                                   job_line;
+  logic                                                                    init_handover;
+  logic                                                                    scrub_issue;
+  logic                                                                    search_issue;
+  logic                                                                    init_cmd_valid_q;
+  smie_range_cmd_t                                                         init_cmd_q;
+  logic                                                                    scrub_cmd_valid_q;
+  smie_range_cmd_t                                                         scrub_cmd_q;
+  logic                                                                    search_cmd_valid_q;
+  smie_search_cmd_t                                                        search_cmd_q;
 
   // round robin over pages, first request at or after the pointer
   function automatic logic [DOMAIN_W-1:0] rr_pick(logic [NUM_PAGES-1:0] request,
@@ -277,6 +330,13 @@ module smie_regs
       end
       REG_CORRECT_RESULT: begin
         apb_rdata_s0[CORRECT_RESULT_CODE_SHIFT+:CORRECT_RESULT_CODE_WIDTH] = correct_q[apb_page];
+        apb_rdata_s0[CORRECT_RESULT_DATA_WEIGHT_SHIFT+:CORRECT_RESULT_DATA_WEIGHT_WIDTH] =
+            correct_weight_q[apb_page];
+      end
+      REG_CORRECT_FLIP_0, REG_CORRECT_FLIP_1, REG_CORRECT_FLIP_2: begin
+        apb_rdata_s0[CORRECT_FLIP_BIT_SHIFT+:CORRECT_FLIP_BIT_WIDTH] =
+            flip_q[apb_page][apb_offset[3:2]-2'd1];
+        apb_rdata_s0[CORRECT_FLIP_VALID_SHIFT] = flip_valid_q[apb_page][apb_offset[3:2]-2'd1];
       end
       REG_PORT_WEIGHT_0, REG_PORT_WEIGHT_1, REG_PORT_WEIGHT_2, REG_PORT_WEIGHT_3,
       REG_MAINT_WEIGHT: begin
@@ -319,6 +379,7 @@ module smie_regs
   assign cmd_write        = page_write && (apb_offset == REG_CMD);
   assign cmd_write_opcode = smie_regs_cmd_e'(pwdata[CMD_OPCODE_SHIFT+:CMD_OPCODE_WIDTH]);
   assign cmd_write_ks     = cmd_write_opcode inside {CMD_KEY_LOAD, CMD_SLOT_BIND, CMD_SLOT_RELEASE};
+  assign cmd_write_job    = cmd_write_opcode inside {CMD_INIT_RANGE, CMD_CORRECT, CMD_SCRUB_REGION};
 
   // argument registers
   for (genvar p = 0; p < NUM_PAGES; p++) begin : g_page
@@ -378,25 +439,41 @@ module smie_regs
         code_q[p]          <= STATUS_OK;
         ks_pending_q[p]    <= 1'b0;
         local_pending_q[p] <= 1'b0;
+        job_pending_q[p]   <= 1'b0;
+        init_active_q[p]   <= 1'b0;
       end else begin
         if (cmd_write && (apb_page == DOMAIN_W'(p))) begin
           busy_q[p]          <= 1'b1;
           opcode_q[p]        <= cmd_write_opcode;
           code_q[p]          <= STATUS_BUSY;
           ks_pending_q[p]    <= cmd_write_ks;
-          local_pending_q[p] <= !cmd_write_ks;
+          local_pending_q[p] <= !cmd_write_ks && !cmd_write_job;
+          job_pending_q[p]   <= cmd_write_job;
         end else if (ks_done && ks_active_q[p] && (keystore_regs_done_page == DOMAIN_W'(p))) begin
           busy_q[p] <= 1'b0;
           code_q[p] <= ks_done_code;
         end else if (local_done && (local_page_q == DOMAIN_W'(p))) begin
           busy_q[p] <= 1'b0;
           code_q[p] <= local_code_q;
+        end else if (job_done && (job_head_page == DOMAIN_W'(p))) begin
+          busy_q[p] <= 1'b0;
+          code_q[p] <= job_code;
+        end else if (init_regs_done_valid && init_active_q[p]
+                     && (init_regs_done_page == DOMAIN_W'(p))) begin
+          busy_q[p] <= 1'b0;
+          code_q[p] <= init_regs_done_status;
         end
         if (ks_issue && (ks_issue_page == DOMAIN_W'(p))) begin
           ks_pending_q[p] <= 1'b0;
         end
         if (local_issue && (local_issue_page == DOMAIN_W'(p))) begin
           local_pending_q[p] <= 1'b0;
+        end
+        if (job_issue && (job_head_page == DOMAIN_W'(p))) begin
+          job_pending_q[p] <= 1'b0;
+          init_active_q[p] <= init_handover;
+        end else if (init_regs_done_valid && (init_regs_done_page == DOMAIN_W'(p))) begin
+          init_active_q[p] <= 1'b0;
         end
       end
     end
@@ -417,8 +494,11 @@ module smie_regs
     // results
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fault_q[p]   <= '0;
-        correct_q[p] <= CORRECT_IDLE;
+        fault_q[p]          <= '0;
+        correct_q[p]        <= CORRECT_IDLE;
+        correct_weight_q[p] <= '0;
+        flip_valid_q[p]     <= '0;
+        flip_q[p]           <= '0;
       end else begin
         if (pop_issue && (local_issue_page == DOMAIN_W'(p))) begin
           fault_q[p] <= '0;
@@ -430,7 +510,21 @@ module smie_regs
             fault_q[p].line     <= faultq_regs_head[p].line;
           end
         end
-        if (correct_issue && (local_issue_page == DOMAIN_W'(p))) begin
+        // a result and flips are kept only on the page of their job
+        if (job_issue && search_issue && (job_head_page == DOMAIN_W'(p))) begin
+          correct_q[p]        <= CORRECT_RUNNING;
+          correct_weight_q[p] <= '0;
+          flip_valid_q[p]     <= '0;
+          flip_q[p]           <= '0;
+        end else if (search_regs_done_valid && (search_regs_done_page == DOMAIN_W'(p))) begin
+          correct_q[p] <= smie_regs_correct_e'(search_regs_done_result.code);
+          if (search_regs_done_result.code == CORRECT_FIXED) begin
+            correct_weight_q[p] <= search_regs_done_result.data_weight;
+            flip_valid_q[p]     <= search_regs_done_result.flip_valid;
+            flip_q[p]           <= search_regs_done_result.flip;
+          end
+        end else if (!SMIE_HAS_SEARCH && job_issue && (job_head_page == DOMAIN_W'(p))
+                     && (opcode_q[p] == CMD_CORRECT)) begin
           correct_q[p] <= CORRECT_UNSUPPORTED;
         end
       end
@@ -506,7 +600,6 @@ module smie_regs
     local_issue_code = STATUS_OK;
     weight_write     = 1'b0;
     pop_issue        = 1'b0;
-    correct_issue    = 1'b0;
     case (opcode_q[local_issue_page])
       CMD_PORT_WEIGHT: begin
         if (local_issue_page != DOMAIN_W'(HOST_PAGE)) begin
@@ -518,11 +611,6 @@ module smie_regs
         end
       end
       CMD_FAULT_POP: pop_issue = local_issue;
-      CMD_INIT_RANGE, CMD_SCRUB_REGION: local_issue_code = STATUS_UNSUPPORTED;
-      CMD_CORRECT: begin
-        local_issue_code = STATUS_UNSUPPORTED;
-        correct_issue    = local_issue;
-      end
       default: local_issue_code = STATUS_BAD_ARG;
     endcase
   end
@@ -587,5 +675,125 @@ module smie_regs
   end
 
   assign regs_arb_src_weight = src_weight_q;
+
+  // maintenance jobs, one checked per cycle in the order of their command writes
+  smie_fifo #(
+      .DEPTH(NUM_PAGES),
+      .WIDTH(DOMAIN_W)
+  ) u_job_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cmd_write && cmd_write_job),
+      .push_ready(job_push_ready),
+      .push_data (apb_page),
+      .pop_valid (job_head_valid),
+      .pop_ready (job_issue),
+      .pop_data  (job_head_page),
+      .count     (job_count)
+  );
+
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    logic [  LINE_W:0] range_end;
+
+    slot = args_q[job_head_page].slot;
+    job_line = {args_q[job_head_page].base_hi, args_q[job_head_page].base_lo};
+    range_end = {1'b0, job_line} + (LINE_W + 1)'(args_q[job_head_page].lines);
+    job_past_top = range_end[LINE_W] && (range_end[LINE_W-1:0] != '0);
+    job_lines_zero = (args_q[job_head_page].lines == '0);
+    job_slot_owned  = keystore_regs_slot_bound[slot]
+        && (keystore_regs_slot_domain[slot] == job_head_page);
+    job_slot_usable = keystore_regs_slot_usable[slot];
+  end
+
+  always_comb begin
+    job_code      = STATUS_OK;
+    init_handover = 1'b0;
+    scrub_issue   = 1'b0;
+    search_issue  = 1'b0;
+    case (opcode_q[job_head_page])
+      CMD_INIT_RANGE: begin
+        if (!job_slot_owned) begin
+          job_code = STATUS_NOT_OWNER;
+        end else if (job_lines_zero || job_past_top || !job_slot_usable) begin
+          job_code = STATUS_BAD_ARG;
+        end else begin
+          init_handover = 1'b1;
+        end
+      end
+      CMD_SCRUB_REGION: begin
+        if (!SMIE_HAS_SCRUB) begin
+          job_code = STATUS_UNSUPPORTED;
+        end else if (!job_slot_owned) begin
+          job_code = STATUS_NOT_OWNER;
+        end else if (job_past_top) begin
+          job_code = STATUS_BAD_ARG;
+        end else begin
+          scrub_issue = 1'b1;
+        end
+      end
+      default: begin
+        if (!SMIE_HAS_SEARCH) begin
+          job_code = STATUS_UNSUPPORTED;
+        end else if (!job_slot_owned) begin
+          job_code = STATUS_NOT_OWNER;
+        end else if (correct_q[job_head_page] == CORRECT_RUNNING) begin
+          job_code = STATUS_BUSY;
+        end else if (!job_slot_usable) begin
+          job_code = STATUS_BAD_ARG;
+        end else begin
+          search_issue = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // an init job waits for the initializer to take it, the others complete at once
+  assign job_issue = job_head_valid && (!init_handover || !init_cmd_valid_q || init_regs_cmd_ready);
+  assign job_done = job_issue && !init_handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_cmd_valid_q   <= 1'b0;
+      init_cmd_q         <= '0;
+      scrub_cmd_valid_q  <= 1'b0;
+      scrub_cmd_q        <= '0;
+      search_cmd_valid_q <= 1'b0;
+      search_cmd_q       <= '0;
+    end else begin
+      if (job_issue && init_handover) begin
+        init_cmd_valid_q <= 1'b1;
+        init_cmd_q.page  <= job_head_page;
+        init_cmd_q.slot  <= args_q[job_head_page].slot;
+        init_cmd_q.base  <= job_line;
+        init_cmd_q.lines <= args_q[job_head_page].lines;
+      end else if (init_regs_cmd_ready) begin
+        init_cmd_valid_q <= 1'b0;
+      end
+      scrub_cmd_valid_q <= job_issue && scrub_issue;
+      if (job_issue && scrub_issue) begin
+        scrub_cmd_q.page  <= job_head_page;
+        scrub_cmd_q.slot  <= args_q[job_head_page].slot;
+        scrub_cmd_q.base  <= job_line;
+        scrub_cmd_q.lines <= args_q[job_head_page].lines;
+      end
+      search_cmd_valid_q <= job_issue && search_issue;
+      if (job_issue && search_issue) begin
+        search_cmd_q.page       <= job_head_page;
+        search_cmd_q.slot       <= args_q[job_head_page].slot;
+        search_cmd_q.line       <= job_line;
+        search_cmd_q.max_weight <= args_q[job_head_page].max_weight;
+      end
+    end
+  end
+
+  assign regs_init_cmd_valid   = init_cmd_valid_q;
+  assign regs_init_cmd         = init_cmd_q;
+  assign regs_scrub_cmd_valid  = scrub_cmd_valid_q;
+  assign regs_scrub_cmd        = scrub_cmd_q;
+  assign regs_scrub_enable     = scrub_enable_q;
+  assign regs_scrub_interval   = scrub_interval_q;
+  assign regs_search_cmd_valid = search_cmd_valid_q;
+  assign regs_search_cmd       = search_cmd_q;
 
 endmodule

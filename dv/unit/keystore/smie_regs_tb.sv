@@ -1,62 +1,79 @@
-module smie_regs_tb;
+module smie_regs_tb #(
+    parameter bit MINIMAL = 1'b0
+);
   import smie_pkg::*;
   import smie_regs_pkg::*;
 
   localparam int unsigned TIMEOUT_CYCLES = 2000;
 
-  logic                                            clk;
-  logic                                            rst_n;
-  logic                                            keystore_ready;
-  logic                                            psel;
-  logic                                            penable;
-  logic                                            pwrite;
-  logic            [ APB_ADDR_W-1:0]               paddr;
-  logic            [ APB_DATA_W-1:0]               pwdata;
-  logic            [ APB_DATA_W-1:0]               prdata;
-  logic                                            pready;
-  logic                                            pslverr;
-  logic                                            cmd_valid;
-  smie_ks_cmd_t                                    cmd;
-  logic                                            cmd_ready;
-  logic                                            done_valid;
-  smie_ks_status_e                                 done_status;
-  logic            [   DOMAIN_W-1:0]               done_page;
-  logic            [  NUM_SLOTS-1:0]               slot_bound;
-  logic            [  NUM_SLOTS-1:0]               slot_usable;
-  logic            [  NUM_SLOTS-1:0]               slot_hold;
-  logic            [  NUM_SLOTS-1:0]               slot_closing;
-  logic            [  NUM_SLOTS-1:0][DOMAIN_W-1:0] slot_domain;
-  logic            [  NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen;
-  logic            [  NUM_SLOTS-1:0][WEIGHT_W-1:0] slot_weight;
-  logic            [  NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_rd;
-  logic            [  NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_wr;
-  logic            [   NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
-  logic                                            pop_valid;
-  logic            [   DOMAIN_W-1:0]               pop_domain;
-  logic                                            clear_valid;
-  logic            [   DOMAIN_W-1:0]               clear_domain;
-  logic            [NUM_DOMAINS-1:0][FQ_CNT_W-1:0] fq_count;
-  smie_fault_t     [NUM_DOMAINS-1:0]               fq_head;
-  logic            [NUM_DOMAINS-1:0]               fq_overflow;
-  logic            [NUM_DOMAINS-1:0][  DROP_W-1:0] fq_drops;
-  logic            [NUM_DOMAINS-1:0]               irq;
-  logic                                            pick_valid;
-  logic            [     SLOT_W-1:0]               pick_slot;
-  logic                                            mac_valid;
-  smie_mac_out_t                                   mac_out;
-  logic                                            tweak_rd_en;
-  logic            [     SLOT_W-1:0]               tweak_rd_slot;
-  logic            [ KEY_PAIR_W-1:0]               tweak_rd_key;
-  logic                                            tweak_block;
-  logic                                            mac_block;
-  logic            [ KEY_PAIR_W-1:0]               mac_rd_key;
-  logic            [ KEY_PAIR_W-1:0]               search_rd_key;
-  logic                                            search_block;
-  logic            [     SLOT_W-1:0]               query_slot;
+  logic                                                     clk;
+  logic                                                     rst_n;
+  logic                                                     keystore_ready;
+  logic                                                     psel;
+  logic                                                     penable;
+  logic                                                     pwrite;
+  logic                [      APB_ADDR_W-1:0]               paddr;
+  logic                [      APB_DATA_W-1:0]               pwdata;
+  logic                [      APB_DATA_W-1:0]               prdata;
+  logic                                                     pready;
+  logic                                                     pslverr;
+  logic                                                     cmd_valid;
+  smie_ks_cmd_t                                             cmd;
+  logic                                                     cmd_ready;
+  logic                                                     done_valid;
+  smie_ks_status_e                                          done_status;
+  logic                [        DOMAIN_W-1:0]               done_page;
+  logic                [       NUM_SLOTS-1:0]               slot_bound;
+  logic                [       NUM_SLOTS-1:0]               slot_usable;
+  logic                [       NUM_SLOTS-1:0]               slot_hold;
+  logic                [       NUM_SLOTS-1:0]               slot_closing;
+  logic                [       NUM_SLOTS-1:0][DOMAIN_W-1:0] slot_domain;
+  logic                [       NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen;
+  logic                [       NUM_SLOTS-1:0][WEIGHT_W-1:0] slot_weight;
+  logic                [       NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_rd;
+  logic                [       NUM_SLOTS-1:0][   CAP_W-1:0] slot_max_wr;
+  logic                [        NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
+  logic                                                     pop_valid;
+  logic                [        DOMAIN_W-1:0]               pop_domain;
+  logic                                                     clear_valid;
+  logic                [        DOMAIN_W-1:0]               clear_domain;
+  logic                [     NUM_DOMAINS-1:0][FQ_CNT_W-1:0] fq_count;
+  smie_fault_t         [     NUM_DOMAINS-1:0]               fq_head;
+  logic                [     NUM_DOMAINS-1:0]               fq_overflow;
+  logic                [     NUM_DOMAINS-1:0][  DROP_W-1:0] fq_drops;
+  logic                [     NUM_DOMAINS-1:0]               irq;
+  logic                                                     pick_valid;
+  logic                [          SLOT_W-1:0]               pick_slot;
+  logic                                                     mac_valid;
+  smie_mac_out_t                                            mac_out;
+  logic                                                     tweak_rd_en;
+  logic                [          SLOT_W-1:0]               tweak_rd_slot;
+  logic                [      KEY_PAIR_W-1:0]               tweak_rd_key;
+  logic                                                     tweak_block;
+  logic                                                     mac_block;
+  logic                [      KEY_PAIR_W-1:0]               mac_rd_key;
+  logic                [      KEY_PAIR_W-1:0]               search_rd_key;
+  logic                                                     search_block;
+  logic                [          SLOT_W-1:0]               query_slot;
+  logic                                                     init_cmd_valid;
+  smie_range_cmd_t                                          init_cmd;
+  logic                                                     init_ready;
+  logic                                                     init_done_valid;
+  logic                [        DOMAIN_W-1:0]               init_done_page;
+  smie_regs_status_e                                        init_done_status;
+  logic                                                     scrub_cmd_valid;
+  smie_range_cmd_t                                          scrub_cmd;
+  logic                                                     scrub_enable;
+  logic                [SCRUB_INTERVAL_W-1:0]               scrub_interval;
+  logic                                                     search_cmd_valid;
+  smie_search_cmd_t                                         search_cmd;
+  logic                                                     search_done_valid;
+  logic                [        DOMAIN_W-1:0]               search_done_page;
+  smie_search_result_t                                      search_done_result;
 
   smie_regs #(
-      .SMIE_HAS_SEARCH(1'b1),
-      .SMIE_HAS_SCRUB (1'b1)
+      .SMIE_HAS_SEARCH(!MINIMAL),
+      .SMIE_HAS_SCRUB (!MINIMAL)
   ) dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -77,7 +94,23 @@ module smie_regs_tb;
       .keystore_regs_done_page  (done_page),
       .keystore_regs_slot_bound (slot_bound),
       .keystore_regs_slot_domain(slot_domain),
+      .keystore_regs_slot_usable(slot_usable),
       .regs_arb_src_weight      (src_weight),
+      .regs_init_cmd_valid      (init_cmd_valid),
+      .regs_init_cmd            (init_cmd),
+      .init_regs_cmd_ready      (init_ready),
+      .init_regs_done_valid     (init_done_valid),
+      .init_regs_done_page      (init_done_page),
+      .init_regs_done_status    (init_done_status),
+      .regs_scrub_cmd_valid     (scrub_cmd_valid),
+      .regs_scrub_cmd           (scrub_cmd),
+      .regs_scrub_enable        (scrub_enable),
+      .regs_scrub_interval      (scrub_interval),
+      .regs_search_cmd_valid    (search_cmd_valid),
+      .regs_search_cmd          (search_cmd),
+      .search_regs_done_valid   (search_done_valid),
+      .search_regs_done_page    (search_done_page),
+      .search_regs_done_result  (search_done_result),
       .regs_faultq_pop_valid    (pop_valid),
       .regs_faultq_pop_domain   (pop_domain),
       .regs_faultq_clear_valid  (clear_valid),
@@ -291,6 +324,224 @@ module smie_regs_tb;
     key         = tweak_rd_key;
   endtask
 
+  // initializer, scrubber and search models
+  smie_range_cmd_t  init_seen  [$];
+  smie_range_cmd_t  scrub_seen [$];
+  smie_search_cmd_t search_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && init_cmd_valid && init_ready) init_seen.push_back(init_cmd);
+    if (rst_n && scrub_cmd_valid) scrub_seen.push_back(scrub_cmd);
+    if (rst_n && search_cmd_valid) search_seen.push_back(search_cmd);
+  end
+
+  task automatic init_done(int page, smie_regs_status_e status);
+    @(negedge clk);
+    init_done_valid  = 1'b1;
+    init_done_page   = DOMAIN_W'(page);
+    init_done_status = status;
+    @(negedge clk);
+    init_done_valid = 1'b0;
+  endtask
+
+  task automatic search_done(int page, smie_search_result_t result);
+    @(negedge clk);
+    search_done_valid  = 1'b1;
+    search_done_page   = DOMAIN_W'(page);
+    search_done_result = result;
+    @(negedge clk);
+    search_done_valid = 1'b0;
+  endtask
+
+  task automatic range_args(int page, int slot, logic [ADDR_W-1:0] base, logic [31:0] lines);
+    wr(page, REG_ARG_SLOT, 32'(slot));
+    wr(page, REG_ARG_BASE_LO, base[31:0]);
+    wr(page, REG_ARG_BASE_HI, 32'(base[39:32]));
+    wr(page, REG_ARG_LINES, lines);
+  endtask
+
+  function automatic bit range_is(smie_range_cmd_t cmd, int page, int slot, logic [ADDR_W-1:0] base,
+                                  logic [31:0] lines);
+    return (cmd.page == DOMAIN_W'(page)) && (cmd.slot == SLOT_W'(slot))
+        && (cmd.base == base[ADDR_W-1:LINE_OFFSET_W]) && (cmd.lines == lines);
+  endfunction
+
+  task automatic expect_init(int page, int slot, logic [ADDR_W-1:0] base, logic [31:0] lines,
+                             string what);
+    if (init_seen.size() == 0) begin
+      check(0, $sformatf("%s: no init job handed over", what));
+    end else begin
+      smie_range_cmd_t cmd = init_seen.pop_front();
+      check(range_is(cmd, page, slot, base, lines), $sformatf("%s: init job %p", what, cmd));
+    end
+  endtask
+
+  task automatic expect_scrub(int page, int slot, logic [ADDR_W-1:0] base, logic [31:0] lines,
+                              string what);
+    if (scrub_seen.size() == 0) begin
+      check(0, $sformatf("%s: no scrub command", what));
+    end else begin
+      smie_range_cmd_t cmd = scrub_seen.pop_front();
+      check(range_is(cmd, page, slot, base, lines), $sformatf("%s: scrub command %p", what, cmd));
+    end
+  endtask
+
+  // init_range, scrub_region and correct on slot 12 of domain 3 and slot 13 of domain 5
+  task automatic test_jobs();
+    logic                [APB_DATA_W-1:0] data;
+    smie_search_result_t                  result;
+    smie_search_cmd_t                     job;
+    int                                   waits;
+
+    bind_slot(0, 13, 5, 1, 4, 4, STATUS_OK, "bind slot 13 to domain 5");
+    stage_key(5, {4{32'h1313_1313}}, {4{32'h3131_3131}});
+    wr(5, REG_ARG_SLOT, 32'd13);
+    command(5, CMD_KEY_LOAD, STATUS_OK, "key load slot 13");
+    bind_slot(0, 30, 3, 1, 4, 4, STATUS_OK, "bind slot 30 to domain 3 without a key");
+
+    // init_range checks
+    range_args(4, 12, 40'h40_0000_0000, 32'd16);
+    command(4, CMD_INIT_RANGE, STATUS_NOT_OWNER, "init_range from another domain");
+    range_args(3, 12, 40'h40_0000_0000, 32'd0);
+    command(3, CMD_INIT_RANGE, STATUS_BAD_ARG, "init_range of zero lines");
+    range_args(3, 12, 40'hFF_FFFF_FFC0, 32'd2);
+    command(3, CMD_INIT_RANGE, STATUS_BAD_ARG, "init_range past the top");
+    range_args(3, 30, 40'h40_0000_0000, 32'd16);
+    command(3, CMD_INIT_RANGE, STATUS_BAD_ARG, "init_range of a slot without a key");
+    check(init_seen.size() == 0, "refused init jobs are not handed over");
+
+    // a job runs until the initializer reports its end
+    range_args(3, 12, 40'hFF_FFFF_FFC0, 32'd1);
+    wr(3, REG_CMD, 32'(CMD_INIT_RANGE));
+    repeat (20) @(negedge clk);
+    expect_read(3, REG_CMD_STATUS, 32'h103, "init_range busy until done");
+    expect_init(3, 12, 40'hFF_FFFF_FFC0, 32'd1, "last line of the address space");
+    init_done(3, STATUS_OK);
+    poll(3, STATUS_OK, "init_range done");
+
+    // jobs of two pages are handed over in the order of their command writes
+    @(negedge clk);
+    init_ready = 1'b0;
+    range_args(5, 13, 40'h00_0000_1000, 32'd65536);
+    range_args(3, 12, 40'h04_0000_0000, 32'd7);
+    wr(5, REG_CMD, 32'(CMD_INIT_RANGE));
+    wr(3, REG_CMD, 32'(CMD_INIT_RANGE));
+    repeat (10) @(negedge clk);
+    check(init_seen.size() == 0, "jobs wait for the initializer");
+    init_ready = 1'b1;
+    repeat (10) @(negedge clk);
+    expect_init(5, 13, 40'h00_0000_1000, 32'd65536, "first job");
+    expect_init(3, 12, 40'h04_0000_0000, 32'd7, "second job");
+    init_done(5, STATUS_NOT_BOUND);
+    poll(5, STATUS_NOT_BOUND, "first job stopped by a release");
+    expect_read(3, REG_CMD_STATUS, 32'h103, "second job still running");
+    init_done(3, STATUS_OK);
+    poll(3, STATUS_OK, "second job done");
+
+    // scrub_region
+    scrub_seen.delete();
+    range_args(4, 12, 40'h40_0000_0000, 32'd16);
+    command(4, CMD_SCRUB_REGION, MINIMAL ? STATUS_UNSUPPORTED : STATUS_NOT_OWNER,
+            "scrub_region from another domain");
+    range_args(3, 12, 40'hFF_FFFF_FF80, 32'd3);
+    command(3, CMD_SCRUB_REGION, MINIMAL ? STATUS_UNSUPPORTED : STATUS_BAD_ARG,
+            "scrub_region past the top");
+    check(scrub_seen.size() == 0, "refused regions are not passed on");
+    range_args(3, 12, 40'hFF_FFFF_FF80, 32'd2);
+    command(3, CMD_SCRUB_REGION, MINIMAL ? STATUS_UNSUPPORTED : STATUS_OK,
+            "scrub_region at the top");
+    range_args(3, 30, 40'h00_0000_0000, 32'd0);
+    command(3, CMD_SCRUB_REGION, MINIMAL ? STATUS_UNSUPPORTED : STATUS_OK,
+            "scrub_region removal of a slot without a key");
+    if (MINIMAL) begin
+      check(scrub_seen.size() == 0, "no scrub command without the scrubber");
+    end else begin
+      expect_scrub(3, 12, 40'hFF_FFFF_FF80, 32'd2, "region at the top");
+      expect_scrub(3, 30, 40'h00_0000_0000, 32'd0, "region removal");
+    end
+
+    // correct
+    search_seen.delete();
+    wr(4, REG_ARG_MAX_WEIGHT, 32'd2);
+    command(4, CMD_CORRECT, MINIMAL ? STATUS_UNSUPPORTED : STATUS_NOT_OWNER,
+            "correct from another domain");
+    range_args(3, 30, 40'h12_3456_7880, 32'd1);
+    command(3, CMD_CORRECT, MINIMAL ? STATUS_UNSUPPORTED : STATUS_BAD_ARG,
+            "correct of a slot without a key");
+    range_args(3, 12, 40'h12_3456_7880, 32'd1);
+    wr(3, REG_ARG_MAX_WEIGHT, 32'd2);
+    command(3, CMD_CORRECT, MINIMAL ? STATUS_UNSUPPORTED : STATUS_OK, "correct accepted");
+    if (MINIMAL) begin
+      expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_UNSUPPORTED), "correct result");
+      expect_read(2, REG_CORRECT_RESULT, 32'(CORRECT_IDLE), "correct result of another page");
+      check(search_seen.size() == 0, "no search job without the search");
+      return;
+    end
+    check(search_seen.size() == 1, "one search job");
+    job = search_seen.pop_front();
+    check(
+        (job.page == 3) && (job.slot == 12) && (job.line == 34'h0_48D1_59E2)
+          && (job.max_weight == 2),
+        $sformatf("search job %p", job));
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_RUNNING), "result running");
+    expect_read(4, REG_CORRECT_RESULT, 32'(CORRECT_IDLE), "another page stays idle");
+    command(3, CMD_CORRECT, STATUS_BUSY, "second correct while running");
+    check(search_seen.size() == 0, "busy correct starts no job");
+
+    // a fixed result, seen only on its own page
+    result             = '0;
+    result.code        = 3'(CORRECT_FIXED);
+    result.data_weight = 2'd2;
+    result.flip_valid  = 3'b011;
+    result.flip[0]     = 9'd17;
+    result.flip[1]     = 9'd300;
+    search_done(3, result);
+    expect_read(3, REG_CORRECT_RESULT, 32'h202, "fixed with data weight 2");
+    expect_read(3, REG_CORRECT_FLIP_0, 32'h8000_0011, "flip 0");
+    expect_read(3, REG_CORRECT_FLIP_1, 32'h8000_012C, "flip 1");
+    expect_read(3, REG_CORRECT_FLIP_2, 32'h0, "flip 2");
+    expect_read(4, REG_CORRECT_FLIP_0, 32'h0, "flips of another page");
+    expect_read(4, REG_CORRECT_RESULT, 32'(CORRECT_IDLE), "result of another page");
+
+    // a new job clears the flips, and only a fixed result sets them
+    command(3, CMD_CORRECT, STATUS_OK, "correct after a result");
+    void'(search_seen.pop_front());
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_RUNNING), "running again");
+    expect_read(3, REG_CORRECT_FLIP_0, 32'h0, "flips cleared");
+    result.code = 3'(CORRECT_AMBIGUOUS);
+    search_done(3, result);
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_AMBIGUOUS), "ambiguous");
+    expect_read(3, REG_CORRECT_FLIP_1, 32'h0, "no flips on ambiguous");
+
+    // jobs of two domains at once
+    wr(5, REG_ARG_SLOT, 32'd13);
+    wr(5, REG_ARG_BASE_LO, 32'h40);
+    wr(5, REG_ARG_BASE_HI, 32'h0);
+    wr(5, REG_CMD, 32'(CMD_CORRECT));
+    wr(3, REG_CMD, 32'(CMD_CORRECT));
+    poll(5, STATUS_OK, "correct of domain 5");
+    poll(3, STATUS_OK, "correct of domain 3 beside it");
+    check(search_seen.size() == 2, "two search jobs");
+    check((search_seen[0].page == 5) && (search_seen[1].page == 3), "search jobs in order");
+    result = '0;
+    result.code = 3'(CORRECT_STALE);
+    search_done(5, result);
+    expect_read(5, REG_CORRECT_RESULT, 32'(CORRECT_STALE), "domain 5 stale");
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_RUNNING), "domain 3 still running");
+    result.code = 3'(CORRECT_NONE);
+    search_done(3, result);
+    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_NONE), "domain 3 none");
+    search_seen.delete();
+  endtask
+
+  task automatic release_job_slots();
+    wr(5, REG_ARG_SLOT, 32'd13);
+    command(5, CMD_SLOT_RELEASE, STATUS_OK, "release slot 13");
+    wr(3, REG_ARG_SLOT, 32'd30);
+    command(3, CMD_SLOT_RELEASE, STATUS_OK, "release slot 30");
+    wr(5, REG_ARG_SLOT, 32'd12);
+  endtask
+
   // tests
   task automatic test_map();
     logic [APB_DATA_W-1:0] data;
@@ -301,14 +552,14 @@ module smie_regs_tb;
     check(waits >= 50, $sformatf("first access waits for zeroization (%0d cycles)", waits));
     check(data == 32'h534D_4945, "ID");
     for (int p = 0; p < NUM_PAGES; p++) expect_read(p, REG_ID, 32'h534D_4945, "ID on every page");
-    expect_read(5, REG_CONFIG, 32'h3, "CONFIG");
+    expect_read(5, REG_CONFIG, MINIMAL ? 32'h0 : 32'h3, "CONFIG");
 
     for (int s = 0; s < 4; s++) begin
       expect_read(0, REG_PORT_WEIGHT_0 + REG_OFFSET_W'(4 * s), 32'd1, "port weight reset");
     end
     expect_read(0, REG_MAINT_WEIGHT, 32'd1, "maintenance weight reset");
     check(src_weight == {NUM_SRCS{8'd1}}, "weights at the arbiter after reset");
-    expect_read(0, REG_SCRUB_INTERVAL, 32'd1024, "scrub interval reset");
+    expect_read(0, REG_SCRUB_INTERVAL, MINIMAL ? 32'd0 : 32'd1024, "scrub interval reset");
     expect_read(0, REG_SCRUB_CTRL, 32'd0, "scrub enable reset");
     expect_read(0, REG_CMD_STATUS, 32'd0, "command status reset");
 
@@ -324,12 +575,15 @@ module smie_regs_tb;
     expect_read(3, REG_SCRUB_INTERVAL, 32'd0, "host register from page 3");
     wr(3, REG_SCRUB_INTERVAL, 32'd77);
     wr(3, REG_SCRUB_CTRL, 32'd1);
-    expect_read(0, REG_SCRUB_INTERVAL, 32'd1024, "page 3 write ignored");
+    expect_read(0, REG_SCRUB_INTERVAL, MINIMAL ? 32'd0 : 32'd1024, "page 3 write ignored");
     expect_read(0, REG_SCRUB_CTRL, 32'd0, "page 3 write ignored");
     wr(0, REG_SCRUB_INTERVAL, 32'hFFFF_FFFF);
     wr(0, REG_SCRUB_CTRL, 32'hFFFF_FFFF);
-    expect_read(0, REG_SCRUB_INTERVAL, 32'h00FF_FFFF, "scrub interval field");
-    expect_read(0, REG_SCRUB_CTRL, 32'd1, "scrub enable field");
+    expect_read(0, REG_SCRUB_INTERVAL, MINIMAL ? 32'd0 : 32'h00FF_FFFF, "scrub interval field");
+    expect_read(0, REG_SCRUB_CTRL, MINIMAL ? 32'd0 : 32'd1, "scrub enable field");
+    if (!MINIMAL) begin
+      check(scrub_enable && (scrub_interval == 24'hFF_FFFF), "scrub control at the scrubber");
+    end
 
     // read-only registers ignore writes
     wr(0, REG_PORT_WEIGHT_1, 32'd9);
@@ -425,12 +679,9 @@ module smie_regs_tb;
     command(1, CMD_PORT_WEIGHT, STATUS_NOT_OWNER, "port weight from page 1");
     expect_read(0, REG_PORT_WEIGHT_1, 32'd1, "refused weights leave port 1");
 
-    // commands without an engine and bad opcodes
-    command(3, CMD_INIT_RANGE, STATUS_UNSUPPORTED, "init_range");
-    command(3, CMD_SCRUB_REGION, STATUS_UNSUPPORTED, "scrub_region");
-    command(3, CMD_CORRECT, STATUS_UNSUPPORTED, "correct");
-    expect_read(3, REG_CORRECT_RESULT, 32'(CORRECT_UNSUPPORTED), "correct result");
-    expect_read(2, REG_CORRECT_RESULT, 32'(CORRECT_IDLE), "correct result of another page");
+    // maintenance jobs, then bad opcodes
+    test_jobs();
+    release_job_slots();
     command(3, CMD_NONE, STATUS_BAD_ARG, "opcode 0");
     command(3, smie_regs_cmd_e'(4'd9), STATUS_BAD_ARG, "opcode 9");
 
@@ -587,19 +838,26 @@ module smie_regs_tb;
   endtask
 
   initial begin
-    passed        = 0;
-    failed        = 0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pick_valid    = 1'b0;
-    pick_slot     = '0;
-    mac_valid     = 1'b0;
-    mac_out       = '0;
-    tweak_rd_en   = 1'b0;
-    tweak_rd_slot = '0;
+    passed             = 0;
+    failed             = 0;
+    psel               = 1'b0;
+    penable            = 1'b0;
+    pwrite             = 1'b0;
+    paddr              = '0;
+    pwdata             = '0;
+    pick_valid         = 1'b0;
+    pick_slot          = '0;
+    mac_valid          = 1'b0;
+    mac_out            = '0;
+    tweak_rd_en        = 1'b0;
+    tweak_rd_slot      = '0;
+    init_ready         = 1'b1;
+    init_done_valid    = 1'b0;
+    init_done_page     = '0;
+    init_done_status   = STATUS_OK;
+    search_done_valid  = 1'b0;
+    search_done_page   = '0;
+    search_done_result = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       fault_overflow[d] = 1'b0;
       fault_drops[d]    = 0;
