@@ -28,4 +28,14 @@ rtl/smie_wpath_lineq.sv
 rtl/smie_wpath.sv
 rtl/smie_rverify.sv
 rtl/smie_faultq.sv
+rtl/smie_maint.sv
+rtl/smie_init.sv
+rtl/smie_scrub.sv
+rtl/smie_search_pkg.sv
+rtl/smie_search_aes.sv
+rtl/smie_search_jobs.sv
+rtl/smie_search_ctrl.sv
+rtl/smie_search_ahead.sv
+rtl/smie_search_feed.sv
+rtl/smie_search.sv
 rtl/smie_top.sv

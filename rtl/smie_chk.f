@@ -10,6 +10,11 @@ rtl/chk/smie_arb_chk.sv
 rtl/chk/smie_wpath_chk.sv
 rtl/chk/smie_rverify_chk.sv
 rtl/chk/smie_faultq_chk.sv
+rtl/chk/smie_search_chk.sv
+rtl/chk/smie_ram_1r1w_chk.sv
+rtl/chk/smie_maint_chk.sv
+rtl/chk/smie_init_chk.sv
+rtl/chk/smie_scrub_chk.sv
 rtl/chk/smie_top_bind.sv
 rtl/chk/smie_mac_bind.sv
 rtl/chk/smie_tweak_bind.sv
@@ -22,3 +27,8 @@ rtl/chk/smie_arb_bind.sv
 rtl/chk/smie_wpath_bind.sv
 rtl/chk/smie_rverify_bind.sv
 rtl/chk/smie_faultq_bind.sv
+rtl/chk/smie_search_bind.sv
+rtl/chk/smie_ram_1r1w_bind.sv
+rtl/chk/smie_maint_bind.sv
+rtl/chk/smie_init_bind.sv
+rtl/chk/smie_scrub_bind.sv

@@ -61,7 +61,11 @@ module smie_dnport
     // downstream write errors
     output logic                       dnport_faultq_valid,
     output logic        [DOMAIN_W-1:0] dnport_faultq_domain,
-    output smie_fault_t                dnport_faultq_record
+    output smie_fault_t                dnport_faultq_record,
+
+    // maintenance writes in memory
+    output logic          dnport_maint_bdone_valid,
+    output smie_op_kind_e dnport_maint_bdone_kind
 );
   localparam int unsigned AR_FIFO_DEPTH = 16;
   localparam int unsigned AR_CNT_W = $clog2(AR_FIFO_DEPTH + 1);
@@ -99,6 +103,7 @@ module smie_dnport
   } w_entry_t;
 
   typedef struct packed {
+    smie_op_kind_e       kind;
     logic [SLOT_W-1:0]   slot;
     logic [DOMAIN_W-1:0] domain;
     logic [LINE_W-1:0]   line;
@@ -153,7 +158,7 @@ module smie_dnport
   logic                                      unused_inputs;
   assign unused_inputs = ^{m_axi_rlast, tweak_dnport_ar.src, tweak_dnport_ar.trk,
                            tweak_dnport_ar.domain, tweak_dnport_ar.gen,
-                           wpath_dnport_wline.ctx.kind, wpath_dnport_wline.ctx.src,
+                           wpath_dnport_wline.ctx.src,
                            wpath_dnport_wline.ctx.trk, wpath_dnport_wline.ctx.gen};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -278,6 +283,7 @@ module smie_dnport
     w_push_entry.data   = wpath_dnport_wline.data;
     w_push_entry.tag    = wpath_dnport_wline.tag;
     wr_info_push        = '0;
+    wr_info_push.kind   = wpath_dnport_wline.ctx.kind;
     wr_info_push.slot   = wpath_dnport_wline.ctx.slot;
     wr_info_push.domain = wpath_dnport_wline.ctx.domain;
     wr_info_push.line   = wpath_dnport_wline.ctx.line;
@@ -387,5 +393,8 @@ module smie_dnport
     dnport_faultq_record.slot     = wr_info_s2.slot;
     dnport_faultq_record.line     = wr_info_s2.line;
   end
+
+  assign dnport_maint_bdone_valid = b_valid_s2_q && (wr_info_s2.kind inside {OP_INIT, OP_WBACK});
+  assign dnport_maint_bdone_kind  = wr_info_s2.kind;
 
 endmodule

@@ -17,6 +17,9 @@ module smie_optable
     input logic [NUM_SLOTS-1:0][DOMAIN_W-1:0] keystore_optable_slot_domain,
     input logic [NUM_SLOTS-1:0][   GEN_W-1:0] keystore_optable_slot_gen,
 
+    // write-backs of stale correction jobs, by slot
+    input logic [NUM_SLOTS-1:0] search_optable_wback_stale,
+
     // queue heads
     output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
     output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind,
@@ -53,6 +56,9 @@ module smie_optable
   localparam int unsigned NUM_WAKES = NUM_CPL + 1;
   localparam int unsigned WAKE_ID = NUM_CPL;
   localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
+  localparam int unsigned CHANNEL_WRITE = 1;
+
+  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_head_refuse;
 
   // entry state
   logic          [   LINE_W-1:0]              entry_line_q              [NUM_OPS];
@@ -387,8 +393,21 @@ module smie_optable
       .entry_head_q           (entry_head_q),
       .optable_arb_head_ready (optable_arb_head_ready),
       .optable_arb_head_kind  (optable_arb_head_kind),
-      .optable_arb_head_refuse(optable_arb_head_refuse)
+      .optable_arb_head_refuse(queue_head_refuse)
   );
+
+  // A slot has at most one correction job, so a stale flag per slot names its write-back. The
+  // flag is final before the write-back can become ready, because every write that sets it is
+  // ahead of the write-back in the line's order.
+  always_comb begin
+    optable_arb_head_refuse = queue_head_refuse;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (search_optable_wback_stale[slot]
+          && (optable_arb_head_kind[SRC_MAINT][slot][CHANNEL_WRITE] == OP_WBACK)) begin
+        optable_arb_head_refuse[SRC_MAINT][slot][CHANNEL_WRITE] = 1'b1;
+      end
+    end
+  end
 
   // grant stage, domain and generation sampled here
   assign grant_slot_g1 = entry_slot_q[grant_op_g1_q];

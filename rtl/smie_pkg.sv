@@ -59,6 +59,14 @@ package smie_pkg;
   localparam int unsigned FQ_CNT_W = 5;
   localparam int unsigned DROP_W = 16;
 
+  // maintenance jobs
+  localparam int unsigned LINES_W = 32;
+  localparam int unsigned MAX_WEIGHT_W = 2;
+  localparam int unsigned MAX_FLIPS = 3;
+  localparam int unsigned FLIP_W = 9;
+  localparam int unsigned CORRECT_CODE_W = 3;
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
+
   // apb
   localparam int unsigned APB_ADDR_W = 15;
   localparam int unsigned APB_DATA_W = 32;
@@ -191,6 +199,30 @@ package smie_pkg;
     logic [KEY_W-1:0]      k1;
     logic [KEY_W-1:0]      k2;
   } smie_ks_cmd_t;
+
+  // init_range and scrub_region as handed to their unit
+  typedef struct packed {
+    logic [DOMAIN_W-1:0]   page;
+    logic [SLOT_W-1:0]     slot;
+    logic [LINE_W-1:0]     base;
+    logic [LINES_W-1:0]    lines;
+  } smie_range_cmd_t;
+
+  // correct as handed to the search
+  typedef struct packed {
+    logic [DOMAIN_W-1:0]     page;
+    logic [SLOT_W-1:0]       slot;
+    logic [LINE_W-1:0]       line;
+    logic [MAX_WEIGHT_W-1:0] max_weight;
+  } smie_search_cmd_t;
+
+  // end of a correction job, code in the values of smie_regs_correct_e
+  typedef struct packed {
+    logic [CORRECT_CODE_W-1:0]        code;
+    logic [MAX_WEIGHT_W-1:0]          data_weight;
+    logic [MAX_FLIPS-1:0]             flip_valid;
+    logic [MAX_FLIPS-1:0][FLIP_W-1:0] flip;
+  } smie_search_result_t;
 
   // mac slot cost of an operation
   function automatic logic [1:0] op_mac_cost(smie_op_kind_e kind);

@@ -124,7 +124,9 @@ module smie_top
   logic [SLOT_W-1:0]                       mac_keystore_rd_slot;
   logic [KEY_PAIR_W-1:0]                   keystore_mac_rd_key;
   logic                                    keystore_mac_block;
-  // the search copy has no reader until the correction search is built
+  logic                                    search_keystore_rd_en;
+  logic [SLOT_W-1:0]                       search_keystore_rd_slot;
+  // the search copy has no reader in a build without the search
   /* verilator lint_off UNUSEDSIGNAL */
   logic [KEY_PAIR_W-1:0]                   keystore_search_rd_key;
   logic                                    keystore_search_block;
@@ -134,10 +136,7 @@ module smie_top
   logic [TIME_W-1:0]                       optable_ingress_time;
   logic [NUM_SRCS-1:0]                     src_optable_req_valid;
   smie_req_t [NUM_SRCS-1:0]                src_optable_req;
-  // the maintenance source is idle until the initializer, scrubber and search are built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SRCS-1:0]                     optable_src_req_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   // one read and one write queue per source and slot
   localparam int unsigned NUM_CHANNELS = 2;
   logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready;
@@ -157,6 +156,38 @@ module smie_top
   logic                                    optable_refuse_valid;
   smie_ctx_t                               optable_refuse;
   logic [NUM_SRCS-1:0][WEIGHT_W-1:0]       regs_arb_src_weight;
+
+  // maintenance source and its clients
+  logic                                    search_maint_req_valid;
+  smie_req_t                               search_maint_req;
+  logic                                    maint_search_req_ready;
+  logic                                    init_maint_req_valid;
+  smie_req_t                               init_maint_req;
+  logic                                    maint_init_req_ready;
+  logic                                    scrub_maint_req_valid;
+  smie_req_t                               scrub_maint_req;
+  logic                                    maint_scrub_req_ready;
+  logic                                    regs_init_cmd_valid;
+  smie_range_cmd_t                         regs_init_cmd;
+  logic                                    init_regs_cmd_ready;
+  logic                                    init_regs_done_valid;
+  logic [DOMAIN_W-1:0]                     init_regs_done_page;
+  smie_regs_pkg::smie_regs_status_e        init_regs_done_status;
+  logic                                    regs_scrub_cmd_valid;
+  smie_range_cmd_t                         regs_scrub_cmd;
+  logic                                    regs_scrub_enable;
+  logic [SCRUB_INTERVAL_W-1:0]             regs_scrub_interval;
+  logic                                    regs_search_cmd_valid;
+  smie_search_cmd_t                        regs_search_cmd;
+  logic                                    search_regs_done_valid;
+  logic [DOMAIN_W-1:0]                     search_regs_done_page;
+  smie_search_result_t                     search_regs_done_result;
+  logic [NUM_SLOTS-1:0]                    search_optable_wback_stale;
+  logic                                    wpath_search_rd_en;
+  logic [DOMAIN_W-1:0]                     wpath_search_rd_job;
+  logic [DATA_W-1:0]                       search_wpath_rd_data;
+  logic                                    dnport_maint_bdone_valid;
+  smie_op_kind_e                           dnport_maint_bdone_kind;
 
   // tweak and mac
   logic                                    mac_tweak_rd_en;
@@ -292,9 +323,121 @@ module smie_top
     );
   end
 
-  // maintenance source, idle until the initializer, scrubber and search are built
-  assign src_optable_req_valid[SRC_MAINT] = 1'b0;
-  assign src_optable_req[SRC_MAINT]       = '0;
+  // maintenance source
+  smie_maint u_maint (
+    .clk                    (clk),
+    .rst_n                  (rst_core_n),
+    .optable_maint_time     (optable_ingress_time),
+    .search_maint_req_valid (search_maint_req_valid),
+    .search_maint_req       (search_maint_req),
+    .maint_search_req_ready (maint_search_req_ready),
+    .init_maint_req_valid   (init_maint_req_valid),
+    .init_maint_req         (init_maint_req),
+    .maint_init_req_ready   (maint_init_req_ready),
+    .scrub_maint_req_valid  (scrub_maint_req_valid),
+    .scrub_maint_req        (scrub_maint_req),
+    .maint_scrub_req_ready  (maint_scrub_req_ready),
+    .maint_optable_req_valid(src_optable_req_valid[SRC_MAINT]),
+    .maint_optable_req      (src_optable_req[SRC_MAINT]),
+    .optable_maint_req_ready(optable_src_req_ready[SRC_MAINT])
+  );
+
+  // initializer
+  smie_init u_init (
+    .clk                       (clk),
+    .rst_n                     (rst_core_n),
+    .regs_init_cmd_valid       (regs_init_cmd_valid),
+    .regs_init_cmd             (regs_init_cmd),
+    .init_regs_cmd_ready       (init_regs_cmd_ready),
+    .init_regs_done_valid      (init_regs_done_valid),
+    .init_regs_done_page       (init_regs_done_page),
+    .init_regs_done_status     (init_regs_done_status),
+    .keystore_init_slot_closing(keystore_slot_closing),
+    .init_maint_req_valid      (init_maint_req_valid),
+    .init_maint_req            (init_maint_req),
+    .maint_init_req_ready      (maint_init_req_ready),
+    .optable_refuse_valid      (optable_refuse_valid),
+    .optable_refuse            (optable_refuse),
+    .dnport_maint_bdone_valid  (dnport_maint_bdone_valid),
+    .dnport_maint_bdone_kind   (dnport_maint_bdone_kind)
+  );
+
+  // patrol scrubber
+  if (SMIE_HAS_SCRUB) begin : g_scrub
+    smie_scrub u_scrub (
+      .clk                        (clk),
+      .rst_n                      (rst_core_n),
+      .regs_scrub_cmd_valid       (regs_scrub_cmd_valid),
+      .regs_scrub_cmd             (regs_scrub_cmd),
+      .regs_scrub_enable          (regs_scrub_enable),
+      .regs_scrub_interval        (regs_scrub_interval),
+      .keystore_scrub_slot_closing(keystore_slot_closing),
+      .scrub_maint_req_valid      (scrub_maint_req_valid),
+      .scrub_maint_req            (scrub_maint_req),
+      .maint_scrub_req_ready      (maint_scrub_req_ready),
+      .mac_out_valid              (mac_out_valid),
+      .mac_out                    (mac_out),
+      .optable_refuse_valid       (optable_refuse_valid),
+      .optable_refuse             (optable_refuse)
+    );
+  end else begin : g_no_scrub
+    // scrub_region answers UNSUPPORTED in the registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_scrub;
+    assign unused_scrub = ^{regs_scrub_cmd_valid, regs_scrub_cmd, regs_scrub_enable,
+                            regs_scrub_interval, maint_scrub_req_ready};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign scrub_maint_req_valid = 1'b0;
+    assign scrub_maint_req       = '0;
+  end
+
+  // correction search
+  if (SMIE_HAS_SEARCH) begin : g_search
+    smie_search u_search (
+      .clk                         (clk),
+      .rst_n                       (rst_core_n),
+      .regs_search_cmd_valid       (regs_search_cmd_valid),
+      .regs_search_cmd             (regs_search_cmd),
+      .search_regs_done_valid      (search_regs_done_valid),
+      .search_regs_done_page       (search_regs_done_page),
+      .search_regs_done_result     (search_regs_done_result),
+      .search_keystore_rd_en       (search_keystore_rd_en),
+      .search_keystore_rd_slot     (search_keystore_rd_slot),
+      .keystore_search_rd_key      (keystore_search_rd_key),
+      .keystore_search_block       (keystore_search_block),
+      .keystore_search_slot_hold   (keystore_slot_hold),
+      .keystore_search_slot_closing(keystore_slot_closing),
+      .search_maint_req_valid      (search_maint_req_valid),
+      .search_maint_req            (search_maint_req),
+      .maint_search_req_ready      (maint_search_req_ready),
+      .optable_tweak_grant_valid   (optable_tweak_grant_valid),
+      .optable_tweak_grant         (optable_tweak_grant),
+      .optable_refuse_valid        (optable_refuse_valid),
+      .optable_refuse              (optable_refuse),
+      .mac_out_valid               (mac_out_valid),
+      .mac_out                     (mac_out),
+      .search_optable_wback_stale  (search_optable_wback_stale),
+      .wpath_search_rd_en          (wpath_search_rd_en),
+      .wpath_search_rd_job         (wpath_search_rd_job),
+      .search_wpath_rd_data        (search_wpath_rd_data)
+    );
+  end else begin : g_no_search
+    // correct answers UNSUPPORTED in the registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_search;
+    assign unused_search = ^{regs_search_cmd_valid, regs_search_cmd, maint_search_req_ready,
+                             wpath_search_rd_en, wpath_search_rd_job};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign search_regs_done_valid     = 1'b0;
+    assign search_regs_done_page      = '0;
+    assign search_regs_done_result    = '0;
+    assign search_keystore_rd_en      = 1'b0;
+    assign search_keystore_rd_slot    = '0;
+    assign search_maint_req_valid     = 1'b0;
+    assign search_maint_req           = '0;
+    assign search_optable_wback_stale = '0;
+    assign search_wpath_rd_data       = '0;
+  end
 
   // op table
   smie_optable u_optable (
@@ -307,6 +450,7 @@ module smie_top
     .keystore_optable_slot_closing(keystore_slot_closing),
     .keystore_optable_slot_domain (keystore_slot_domain),
     .keystore_optable_slot_gen    (keystore_slot_gen),
+    .search_optable_wback_stale   (search_optable_wback_stale),
     .optable_arb_head_ready       (optable_arb_head_ready),
     .optable_arb_head_kind        (optable_arb_head_kind),
     .optable_arb_head_refuse      (optable_arb_head_refuse),
@@ -397,8 +541,8 @@ module smie_top
     .mac_keystore_rd_slot         (mac_keystore_rd_slot),
     .keystore_mac_rd_key          (keystore_mac_rd_key),
     .keystore_mac_block           (keystore_mac_block),
-    .search_keystore_rd_en        (1'b0),
-    .search_keystore_rd_slot      ('0),
+    .search_keystore_rd_en        (search_keystore_rd_en),
+    .search_keystore_rd_slot      (search_keystore_rd_slot),
     .keystore_search_rd_key       (keystore_search_rd_key),
     .keystore_search_block        (keystore_search_block)
   );
@@ -498,7 +642,9 @@ module smie_top
     .dnport_optable_cpl_wr_op   (dnport_optable_cpl_wr_op),
     .dnport_faultq_valid        (dnport_faultq_valid),
     .dnport_faultq_domain       (dnport_faultq_domain),
-    .dnport_faultq_record       (dnport_faultq_record)
+    .dnport_faultq_record       (dnport_faultq_record),
+    .dnport_maint_bdone_valid   (dnport_maint_bdone_valid),
+    .dnport_maint_bdone_kind    (dnport_maint_bdone_kind)
   );
 
   // write path
@@ -523,6 +669,9 @@ module smie_top
     .mac_out                  (mac_out),
     .optable_refuse_valid     (optable_refuse_valid),
     .optable_refuse           (optable_refuse),
+    .wpath_search_rd_en       (wpath_search_rd_en),
+    .wpath_search_rd_job      (wpath_search_rd_job),
+    .search_wpath_rd_data     (search_wpath_rd_data),
     .wpath_dnport_wline_valid (wpath_dnport_wline_valid),
     .wpath_dnport_wline       (wpath_dnport_wline),
     .dnport_wpath_wline_ready (dnport_wpath_wline_ready),
@@ -596,7 +745,23 @@ module smie_top
     .keystore_regs_done_page  (keystore_regs_done_page),
     .keystore_regs_slot_bound (keystore_slot_bound),
     .keystore_regs_slot_domain(keystore_slot_domain),
+    .keystore_regs_slot_usable(keystore_slot_usable),
     .regs_arb_src_weight      (regs_arb_src_weight),
+    .regs_init_cmd_valid      (regs_init_cmd_valid),
+    .regs_init_cmd            (regs_init_cmd),
+    .init_regs_cmd_ready      (init_regs_cmd_ready),
+    .init_regs_done_valid     (init_regs_done_valid),
+    .init_regs_done_page      (init_regs_done_page),
+    .init_regs_done_status    (init_regs_done_status),
+    .regs_scrub_cmd_valid     (regs_scrub_cmd_valid),
+    .regs_scrub_cmd           (regs_scrub_cmd),
+    .regs_scrub_enable        (regs_scrub_enable),
+    .regs_scrub_interval      (regs_scrub_interval),
+    .regs_search_cmd_valid    (regs_search_cmd_valid),
+    .regs_search_cmd          (regs_search_cmd),
+    .search_regs_done_valid   (search_regs_done_valid),
+    .search_regs_done_page    (search_regs_done_page),
+    .search_regs_done_result  (search_regs_done_result),
     .regs_faultq_pop_valid    (regs_faultq_pop_valid),
     .regs_faultq_pop_domain   (regs_faultq_pop_domain),
     .regs_faultq_clear_valid  (regs_faultq_clear_valid),

@@ -41,6 +41,11 @@ module smie_wpath
     input smie_ctx_t optable_refuse,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // corrected lines of the correction search, one cycle after the read
+    output logic                wpath_search_rd_en,
+    output logic [DOMAIN_W-1:0] wpath_search_rd_job,
+    input  logic [  DATA_W-1:0] search_wpath_rd_data,
+
     // downstream write queue
     output logic              wpath_dnport_wline_valid,
     output smie_wline_t       wpath_dnport_wline,
@@ -234,8 +239,11 @@ module smie_wpath
       .count     (wtag_fifo_count)
   );
 
-  // the merge owns the buffer read port when it needs it, an init head reads nothing
-  assign wtag_head_needs_wbuf = (wtag_fifo_head.kind != OP_INIT);
+  // the merge owns the buffer read port when it needs it, an init head reads nothing and a
+  // write-back reads its line from the search
+  assign wtag_head_needs_wbuf = !(wtag_fifo_head.kind inside {OP_INIT, OP_WBACK});
+  assign wpath_search_rd_en = wtag_fifo_pop_s0 && (wtag_fifo_head.kind == OP_WBACK);
+  assign wpath_search_rd_job = wtag_fifo_head.trk[DOMAIN_W-1:0];
   assign wtag_out_used = (WTAG_OUT_CNT_W + 1)'(wtag_out_count)
       + (WTAG_OUT_CNT_W + 1)'(wtag_valid_s1_q);
   assign wtag_out_room = wtag_out_used < (WTAG_OUT_CNT_W + 1)'(WTAG_OUT_DEPTH);
@@ -274,7 +282,11 @@ module smie_wpath
   // wtag line to the mac
   always_comb begin
     wtag_mac_in_s1            = '0;
-    wtag_mac_in_s1.data       = (wtag_head_s1_q.kind == OP_INIT) ? '0 : wbuf_rd_entry_s1.data;
+    case (wtag_head_s1_q.kind)
+      OP_INIT:  wtag_mac_in_s1.data = '0;
+      OP_WBACK: wtag_mac_in_s1.data = search_wpath_rd_data;
+      default:  wtag_mac_in_s1.data = wbuf_rd_entry_s1.data;
+    endcase
     wtag_mac_in_s1.stored_tag = '0;
     wtag_mac_in_s1.dn_err     = 1'b0;
     wtag_mac_in_s1.merged     = 1'b0;

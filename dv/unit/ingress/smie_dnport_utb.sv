@@ -169,7 +169,9 @@ module smie_dnport_utb
       .dnport_optable_cpl_wr_op   (dnport_optable_cpl_wr_op),
       .dnport_faultq_valid        (dnport_faultq_valid),
       .dnport_faultq_domain       (dnport_faultq_domain),
-      .dnport_faultq_record       (dnport_faultq_record)
+      .dnport_faultq_record       (dnport_faultq_record),
+      .dnport_maint_bdone_valid   (),
+      .dnport_maint_bdone_kind    ()
   );
 
   ready_mode_e               dn_ar_ready_mode;

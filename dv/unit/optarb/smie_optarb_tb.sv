@@ -100,6 +100,7 @@ module smie_optarb_tb;
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
+      .search_optable_wback_stale   ('0),
       .optable_arb_head_ready       (optable_arb_head_ready),
       .optable_arb_head_kind        (optable_arb_head_kind),
       .optable_arb_head_refuse      (optable_arb_head_refuse),
