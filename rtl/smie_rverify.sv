@@ -275,7 +275,7 @@ module smie_rverify
       if (fault_valid_s0) begin
         rverify_faultq_domain          <= mac_out.ctx.domain;
         rverify_faultq_record.kind     <= fault_kind_s0;
-        rverify_faultq_record.syndrome <= (fault_kind_s0 == FAULT_DN_READ) ? '0 : mac_out.syndrome;
+        rverify_faultq_record.syndrome <= mac_out.syndrome;
         rverify_faultq_record.slot     <= mac_out.ctx.slot;
         rverify_faultq_record.line     <= mac_out.ctx.line;
       end

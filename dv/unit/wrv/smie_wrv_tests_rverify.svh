@@ -335,7 +335,7 @@ task automatic test_fault_filing();
       check(
           seen_fault[j].domain == outs[i].ctx.domain && seen_fault[j].record.kind == cases[i].fault
               && seen_fault[j].record.slot == outs[i].ctx.slot && seen_fault[j].record.line == outs[i].ctx.line
-              && seen_fault[j].record.syndrome == (cases[i].fault == FAULT_DN_READ ? '0 : outs[i].syndrome),
+              && seen_fault[j].record.syndrome == outs[i].syndrome,
           $sformatf("record of case %0d", i));
     end
   end
