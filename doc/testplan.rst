@@ -11,8 +11,439 @@ initial state with assertions on. ``mk/dv.mk`` lists every test with its seed.
 Targets
 -------
 
+The target tests run the memory model at 120 cycles for reads and writes,
+without jitter, answering in order and never stalling, and the upstream masters
+always take their responses. Every request is still checked against the
+reference model. Each test prints one line with its figure and the target, and
+fails when the figure misses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Figure
+     - Target
+   * - ``top_throughput``
+     - Lines per cycle over 20,000 full-line reads and writes at random
+       addresses, four ports
+     - At least 0.95
+   * - ``top_throughput_pool``
+     - The same figure with addresses from 1,024-line pools
+     - None, reported beside ``top_throughput``
+   * - ``top_latency``
+     - Cycles from the downstream R handshake to the upstream RVALID, unloaded
+       and at 90% load, and the load the ports accept
+     - At most 26 and 40 cycles, at least 0.88 lines per cycle accepted
+   * - ``top_fairness``
+     - Lowest weighted share reached by ports 1 to 3 while port 0 floods
+     - At least 0.90
+   * - ``top_hot_line``
+     - Rate of the other lines of a port with a hot line, over their rate
+       without it
+     - At least 0.80
+
+Throughput
+~~~~~~~~~~
+
+Each port offers 5,000 requests over two slots of its own, half reads and half
+full-line writes, on 32 IDs and without gaps. Every address is drawn uniformly
+from a range of 2^24 lines of the request's slot, so a request almost never
+meets a line still in flight. A line that has never been written reads from the
+memory model as a pattern made from its address with a valid tag, which the
+reference model computes under the slot's keys at the first access, so its read
+passes. The
+figure is 20,000 lines over the cycles from the first arrival to the last
+answer.
+
+``top_throughput_pool`` draws the addresses from pools of 1,024 preloaded lines
+per slot instead, which puts about 2% of the requests on a line in flight. It
+shows the cost of same-line serialization and fails only on a wrong answer.
+
+Latency
+~~~~~~~
+
+The unloaded figure is taken over 40 reads issued one at a time. For the loaded
+figure every port offers 2,000 requests, half reads and half full-line writes at
+random addresses over three slots of weights 1, 3 and 7. Each port places one
+request at a random cycle within every interval of 40/9 cycles, which offers
+exactly 0.9 lines per cycle over the four ports. The accepted load is the number
+of arrivals over the cycles from the first to the last arrival. The latency at
+load counts only when the accepted load is at least 0.88, and the test fails
+otherwise.
+
+Fairness
+~~~~~~~~
+
+The port weights are 1, 1, 2 and 1, and every port uses two slots of weight 4.
+Port 0 offers reads of lines with four flipped data bits (40%) and partial
+writes of intact lines (30%) and of damaged lines (30%). The firmware of its
+domain starts a ``correct`` of a damaged line with weight limit 1 whenever
+``CORRECT_RESULT`` does not read RUNNING, and the test prints the calls made
+and the jobs completed. The limit of 1 lets jobs end within the window, while
+one job of limit 2 would outlast it. The correction engine is busy only in a
+build that contains the search. While ``correct`` completes with UNSUPPORTED
+the calls add APB traffic and nothing else, and the test does not fail on that
+status.
+
+Every port is offered more than it can be granted. A feeder keeps eight
+requests of each port waiting at its address channels, so every port has demand
+for the whole window, and the mix that a port is granted follows the mix it is
+offered. After 1,000 cycles the test counts, for 10,000 cycles, the MAC slots
+charged to each port's answered requests (one for a read or full write, two for
+a partial write). With c_p the MAC slots of port p and w_p its weight, the
+weighted share of port p is w_p / (w_0 + w_1 + w_2 + w_3) times
+(c_0 + c_1 + c_2 + c_3). Ports 1 to 3 must each reach at least 0.90 of it. The
+maintenance source is left out of both sums, because its raw reads are charged
+no MAC slot.
+
+Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that
+their own trackers can carry at their shares, so the figure measures the
+arbiter. By Little's law a port needs rate times residency trackers, with the
+residencies measured by ``top_latency`` at 90% load (165 cycles from AR to R
+handshake for a read and 50 cycles from AW to B handshake for a write).
+
+=====  =====  =====  ==============  ==============  ===============  ===============
+Port   Share  Reads  Reads / cycle   Read trackers   Writes / cycle   Write trackers
+=====  =====  =====  ==============  ==============  ===============  ===============
+1, 3   0.20   50%    0.100           16.5 of 32      0.100            5.0 of 16
+2      0.40   38%    0.152           25.1 of 32      0.248            12.4 of 16
+=====  =====  =====  ==============  ==============  ===============  ===============
+
+At an even mix port 2 would need 33 read trackers, so its own 32 would hold it
+near 97% of its share before any loss in the arbiter.
+
+Hot line
+~~~~~~~~
+
+Port 0 streams reads and full-line writes, half each, to random lines of one
+slot on 32 IDs, with caps of 32 reads and 16 writes. The rate of these lines is
+measured over 4,000 cycles, and again over 4,000 cycles after a hot line has
+been written for 1,000 cycles. The hot line gets two full writes outstanding on
+ID 255, which no other request uses, and a new one whenever one is answered.
+The other lines must keep at least 0.80 of their rate without the hot line.
+Requests to different lines are performed in any order and the hot writes
+share no ID with them, so the waiting hot writes may hold only two of the port's
+16 write trackers and none of its read trackers. The other lines thus keep
+14/16 of the write trackers, and 0.80 leaves room below that 0.875.
+
 Correction search
 -----------------
 
+The reference model predicts a ``correct`` job from the raw line in memory, the
+keys of the job's slot and the weight limit, with the tag construction of the
+testbench's own AES model. It applies the acceptance rule of the specification
+to every mask of data weight 0 and 1 and, among the heavier masks, only to the
+injected one. Any other heavy mask that the design accepts is a false
+acceptance, and its chance is bounded by the collision analysis. The masks of
+data weight 2 that the model leaves out contribute 7.1 x 10^-15 per job of
+limit 2, and those of weights 2 and 3 contribute 1.7 x 10^-12 per job of limit
+3. The tests rely on this bound and treat any other result as a failure of the
+design. Each test that injects flips also checks that the model predicts FIXED
+when the data flips j and the tag flips d satisfy j + d <= w, and NONE
+otherwise, which guards the model itself.
+
+Every job is checked in the same way. Right after the command completes with
+OK, ``CORRECT_RESULT`` must read RUNNING and the flip registers zero. When the
+job ends, CODE, DATA_WEIGHT and ``CORRECT_FLIP_0`` to ``CORRECT_FLIP_2`` must
+read exactly as the specification gives them for the predicted result. The
+memory model must have seen exactly one raw read of the line. A FIXED job must
+put exactly one write of the line on the downstream port, holding the corrected
+data and the tag of that data under the slot's keys, and any other result must
+write nothing. Later reads of fixed lines return OKAY with the clean data, and
+at the end the memory contents and the fault records are compared with the
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_search_fix``
+     - Jobs one after another on an intact line (limit 0), on single flips of
+       data bits 0, 127, 128 and 511 and of tag bit 63 (limit 1), and on lines
+       that must give NONE: tag bit 5 at limit 0, data bit 300 with tag bit 7
+       at limit 1, data bit 42 at limit 0, data bits 17 and 400 at limit 1
+   * - ``top_search_dn_error``
+     - The raw read is answered with SLVERR. The job ends NONE with a DN_READ
+       record, and a second job fixes the line
+   * - ``top_search_w1_time``
+     - One flip at limit 1, cycles reported
+   * - ``top_search_w2_time``
+     - Data bits 127 and 128, in two blocks, at limit 2, against the target
+   * - ``top_search_w2_none``
+     - Four flipped data bits at limit 2 give NONE
+   * - ``top_search_two_domains``
+     - Two jobs of limit 2 at once, data bits 0 and 127 in one block on domain
+       1, data bit 200 with tag bit 9 on domain 2, both FIXED, with the finishing
+       times below
+   * - ``top_search_eight_domains``
+     - Eight short jobs at once, one per domain, with FIXED and NONE results.
+       Then one job per domain in turn, after each of which the other seven
+       pages must read the same result and flips as before
+   * - ``top_search_cmd_status``
+     - NOT_OWNER for a slot of another domain, for an unbound slot and for a
+       domain 2 slot named on the host page, BAD_ARG for a slot without a key,
+       and BUSY for a second ``correct`` while the job runs. The running job
+       ends with its own result, and refused commands leave the result and
+       flips of the page as they were
+   * - ``top_search_ambiguous``
+     - A second acceptance is forced (see below). The job ends AMBIGUOUS with
+       nothing written, and a second job fixes the line
+   * - ``top_model_m5``
+     - A full write during a job of limit 1 gives STALE, no write-back, and the
+       line holds the written data
+   * - ``top_model_m6``
+     - A partial write that passes its check gives STALE and the merged line.
+       A partial write of a damaged line is answered SLVERR with a PWRITE
+       record, and the job ends FIXED
+   * - ``top_search_stale``
+     - A full write 2,000 cycles into a search of limit 2 gives STALE. A second
+       job on the rewritten, intact line gives FIXED with data weight 0
+   * - ``top_search_stale_key``
+     - A ``key_load`` of the job's slot during the search gives STALE, and the
+       line then fails under the new key
+   * - ``top_search_stale_release``
+     - A ``slot_release`` 500 cycles into a search of limit 3 gives STALE by
+       the time the release completes. A write of the released slot is refused
+       and ``correct`` answers NOT_OWNER. After a new bind and the same keys, a
+       second job fixes the line
+   * - ``top_search_not_stale``
+     - A failing partial write and full writes of an unbound and a released
+       slot during the search are answered SLVERR, and the job ends FIXED. A
+       write that arrives before the CMD write leaves an intact line, which
+       gives FIXED with data weight 0
+   * - ``top_search_reset``
+     - Reset 300 cycles into a search of limit 3. An APB read of
+       ``CORRECT_RESULT`` and a request on every port offered in zeroization
+       complete in the first ready cycle, every page reads IDLE, nothing is
+       written, and after the same keys are loaded again a job fixes the line
+   * - ``top_search_unsupported``
+     - Minimal build: ``CONFIG.HAS_SEARCH`` is 0, and a ``correct`` completes
+       with UNSUPPORTED and reads no memory. Its page then reads UNSUPPORTED,
+       and the other pages keep the reset value (IDLE)
+
+The stale tests make the outcome certain rather than leaving it to the rule
+that a write during RUNNING may fall on either side of the write-back. The write
+arrives after the memory model has seen the raw read, so after its grant, and
+long before the search can end, so ahead of the write-back in the line's order.
+``top_model_m5``, ``top_model_m6``, ``top_search_stale_key`` and
+``top_search_not_stale`` set a read latency of 200 cycles, so the write or the
+key load comes before the raw line has even returned, with the 513 candidates of
+limit 1 still ahead. The keys of ``top_search_stale_key`` are staged before the
+job, so that the load takes a single CMD write.
+
+Forced acceptance
+~~~~~~~~~~~~~~~~~
+
+Two acceptances need a wrong candidate whose tag lies within the tolerance of
+the stored tag, an AES near-collision that no chosen data can produce (3.1 x
+10^-17 per job of limit 1). ``top_search_ambiguous`` therefore forces the
+search's internal acceptance signal, which is high in a cycle a candidate is
+accepted and from which every acceptance is counted. The testbench top drives
+``smie_tb_top.u_dut.g_search.u_search.cand_accept`` to 1 for one cycle, 200
+cycles after the raw line returns, which falls inside the 513 candidates of the
+job while the injected flip of data bit 3 has already been accepted. The signal
+is then forced to 0 for one cycle and released, because a released variable
+keeps its forced value until its driver runs again. This is the only test that
+reaches into the design.
+
+Sharing and timing
+~~~~~~~~~~~~~~~~~~
+
+A job of limit 2 tests 131,329 candidates, which is 32 turns of 4,096 and a last
+turn of 257. With two such jobs queued, the turns alternate, so the first job
+ends after 64 full turns and its own last turn, about 262,400 cycles after it
+started, and the second ends about 257 cycles later. ``top_search_two_domains``
+requires each job to take 255,000 to 270,000 cycles and the two ends to lie 200
+to 5,096 cycles apart. A job that ran alone would end after about 131,300
+cycles, and a finer share would end the two within a few cycles of each other.
+The eight jobs of ``top_search_eight_domains`` have 513 candidates or fewer, so
+each fits in one turn.
+
+``top_search_w2_time`` counts the cycles from the completion of the CMD write to
+the first read of ``CORRECT_RESULT`` that no longer reads RUNNING, with the
+result polled without pause and a memory latency of 120 cycles. It prints
+``top_search_w2_time: <cycles> cycles, target 135000`` and fails above the
+target. ``top_search_w1_time`` prints the same figure for limit 1. A job of limit
+3 (22,370,049 candidates) is too long for CI. ``make search-w3-top`` runs
+``top_search_w3_time``, one full fix of three data flips in three blocks, and
+prints its cycle count. It has not yet been run to the end, which at the
+simulation speed of ``top_search_w2_time`` takes about two hours. Within CI,
+jobs of limit 3 are only started and then ended by a release of their slot or
+by reset.
+
 Initializer and scrubber
 ------------------------
+
+The reference model writes an init line as zero data tagged under the slot's
+current key, with the testbench's own AES model. The memory model records every
+downstream read and write with its handshake cycles and the line it returned or
+received, so the tests check the order and spacing of the maintenance
+operations at the downstream port. An init line is told from upstream writes by
+its zero data, because upstream data is random. A scrub read is a downstream
+read of a line in a scrub region, because no upstream request reads those
+lines while the scrubber runs, except in ``top_scrub_race``, whose lines stay
+intact so that no record may be filed at all. Each scrub read is checked
+against the line the memory model returned, under the key of the region's slot,
+and a failing one adds a SCRUB record (a DN_READ record for an injected RRESP
+error) to the model's queue of the owning domain. The fault queues of all eight
+domains are then popped and compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_init_range``
+     - A 64-line range over intact lines, lines with flipped data and tag
+       bits, a line tagged under another slot and never-written lines. Every
+       line then reads OKAY with zero data, and a partial write merges into a
+       zero line. A downstream BRESP error on an init line leaves the line as
+       it was, files DN_WRITE with syndrome 0 and the status stays OK. Ranges
+       of one line, of the last one, two and four lines of the 40-bit address
+       space, and a range on the host page for a domain 0 slot.
+       BAD_ARG for a range one line past the top, for 2^32 - 1 lines near the
+       top, for zero lines and for a slot without a key, NOT_OWNER for another
+       domain's page (also with zero lines or a range past the top), the host
+       page and an unbound slot, none of which writes memory. Default and minimal builds
+   * - ``top_init_race``
+     - Reads and full writes on four ports aimed at the lines the initializer
+       is about to reach, on a 128-line range (see below)
+   * - ``top_init_two_pages``
+     - Jobs of 256 and 64 lines from pages 1 and 2, the second written while
+       the first runs. The second job's first line is written after every line
+       of the first is in memory, and each page reads BUSY until its own lines
+       are in memory
+   * - ``top_init_release``
+     - ``slot_release`` from the host page after 64 lines of a 4,096-line job.
+       The job ends NOT_BOUND, no init line is written after the release
+       completes, the lines written are a prefix of the range tagged under the
+       old key, and a job of another slot of the domain then runs. A release of
+       the slot of a job still waiting behind another page's job ends it with
+       NOT_BOUND without a line written, and the job ahead completes with OK.
+       While a release is kept in progress by a read whose master holds
+       RREADY low, ``init_range`` of the slot completes with BAD_ARG and
+       writes nothing
+   * - ``top_init_keyload``
+     - KEY_LOAD written on the owner page while its 512-line job runs. The
+       staging words, ``ARG_SLOT`` and ``CMD`` are ignored, so CODE reads BUSY
+       and every line is tagged under the slot's key. A key load after the
+       job fails the lines, and a second job makes them read OKAY zero
+   * - ``top_init_rate``
+     - A 2,048-line job alone, then under full upstream load on four ports at
+       the default maintenance weight, with a memory latency of 120 cycles.
+       Prints both rates (see below)
+   * - ``top_scrub_fault``
+     - Regions of domains 3 and 4, with a flipped data bit, a flipped tag bit,
+       a line with both, and RRESP errors on an intact and on a corrupted line
+       in the region of domain 3, and a region of a slot without a key in
+       domain 6, which is never read. Nothing is read while ``SCRUB_CTRL`` is
+       clear. The SCRUB and DN_READ records (each with the popcount of the
+       tag difference) reach domain 3 only, the other seven queues stay
+       empty, and the scrubber writes no memory
+   * - ``top_scrub_overflow``
+     - Six corrupted lines scrubbed every 12 cycles until 40 reads. The queue
+       holds 16 records with OVERFLOW set, ``FAULT_DROPS`` equals the records
+       filed beyond 16, and ``irq[2]`` is raised
+   * - ``top_scrub_order``
+     - Regions of three domains, one of them wrapping at the top of the
+       address space. The first read comes one to two intervals after ENABLE
+       is written, and each region is first read at its first line. At
+       intervals of 40 and 23 cycles, and of 40 cycles with a read latency of
+       200 so that reads overlap, each gap between scrub reads is within 4
+       cycles of the interval and the mean within half a cycle, the regions
+       take turns in domain order and each region's lines ascend and wrap at
+       its end. A region removed with zero lines drops out of the turn, a
+       replaced region starts again at its first line, BAD_ARG leaves the
+       region as it was, at an interval of 5 cycles no more than eight scrub
+       reads are in flight, and nothing is read after ``SCRUB_CTRL`` is
+       cleared
+   * - ``top_keyload_scrub``
+     - ``key_load`` of a slot whose 16-line region is scrubbed every 10 cycles
+       with a read latency of 200 (see below)
+   * - ``top_scrub_race``
+     - A region of eight intact lines scrubbed every 6 cycles while four ports
+       read, write and partially write the same lines, so that scrub reads
+       wait behind upstream requests of their lines. No record is filed,
+       every upstream answer matches the model, and the memory holds the
+       model's lines
+   * - ``top_scrub_release``
+     - ``slot_release`` of one of two scrubbed slots. The release completes
+       after its slot's scrub reads have returned, none of its lines is read
+       after it, and the other region keeps the interval. A region of the
+       released slot is NOT_OWNER, and after ``scrub_region`` with zero lines
+       the remaining region is no longer read. A region set while a release
+       of its slot is kept in progress by a held read is never read after the
+       release completes
+   * - ``top_scrub_regs``
+     - Reset values and field widths of ``SCRUB_CTRL`` and
+       ``SCRUB_INTERVAL``, which read zero from pages 1 to 7 and ignore writes
+       there. NOT_OWNER, also for a range past the top, and BAD_ARG of
+       ``scrub_region``, in both builds, because the checks follow the order
+       of the status table. An interval of 0 still scrubs. In the minimal
+       build the two registers read zero, ``CONFIG.HAS_SCRUB`` is 0,
+       ``scrub_region`` of an owned slot and a valid range completes with
+       UNSUPPORTED, and setting ENABLE reads no memory. Default and minimal
+       builds
+   * - ``top_maint_cmds``
+     - ``init_range`` completes with OK in both builds, ``scrub_region`` with OK
+       in the default build and UNSUPPORTED in the minimal build, and
+       ``correct`` with UNSUPPORTED in the minimal build
+   * - ``top_reset_maint``
+     - Reset after 100 lines of a 4,096-line job with writes in flight, and
+       again with 20 scrub reads issued and some in flight. After each reset a
+       request on every port and an APB read offered in zeroization complete
+       in the first ready cycle, ``CMD_STATUS`` and the scrub registers hold
+       their reset values, no init line is written and no region is scrubbed,
+       also after ENABLE is set again
+
+Every job that completes with OK is checked at the downstream port: exactly one
+zero line is written to each line of the range, in ascending order, and every
+one of them has its downstream B before the read of ``CMD_STATUS`` that first
+shows BUSY clear.
+
+Init lines beside upstream traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order between an init line and an upstream request to the same line is
+free, so ``top_init_race`` does not predict the data of a read of the range
+while the job runs. For each line it afterwards looks for a place of the init
+line among the line's requests, in arrival order, that explains every read's
+data, the number of upstream writes that reached the memory before the zero
+line, and the final contents. The place is bounded by the arrivals: a request
+arriving before the CMD write is ahead of the init line, and one arriving in or
+after the cycle of the init line's downstream AW is behind it. A line without
+such a place fails the test. The test prints how many requests arrived inside
+the free window and how many of them were ordered on each side of the init
+line, and fails when no request raced.
+
+Key load during a scrub
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_keyload_scrub`` loads a new key while scrub reads of the slot are in
+flight and then rewrites every other line of the region under the new key.
+Scrub reads issued before the CMD write must return old-key lines before the
+load completes and file nothing. Scrub reads issued after the load completes
+are checked under the new key against the line the memory returned, so the
+lines still under the old key add SCRUB records and the rewritten lines pass.
+A scrub read issued between the CMD write and the completion may fall on
+either side, and its record is optional.
+
+Scrub timing
+~~~~~~~~~~~~
+
+The regions of the slow-memory phases of ``top_scrub_order`` are long enough
+that no line is read again while its previous read is still in flight. A scrub
+read waits behind its line like any read, and a short region would reorder the
+reads at the downstream port.
+
+Initializer rate
+~~~~~~~~~~~~~~~~
+
+The rate is the number of init lines over the cycles from the first to the last
+downstream AW of the job. The specification sets no target for it, so
+``top_init_rate`` prints the figure alone and under load and fails only on a
+wrong answer or a job that does not complete.

@@ -13,13 +13,23 @@ DV_TESTS := model_vectors:1 \
   top_unbound_first_cycle:40 top_bind_refused:41 top_release_rebind:42 top_refused_between:43 \
   top_release_busy:44 top_pwrite_progress:45 top_reset_mid:46 top_first_cycle:47 top_dn_error:48 \
   top_maint_cmds:49 \
+  top_init_range:101 top_init_race:102 top_init_two_pages:103 top_init_release:104 \
+  top_init_rate:105 top_scrub_fault:106 top_scrub_overflow:107 top_scrub_order:108 \
+  top_keyload_scrub:109 top_scrub_release:110 top_scrub_regs:111 top_reset_maint:112 \
+  top_init_keyload:113 top_scrub_race:114 \
   top_throughput:51 top_latency:52 top_keyload_rready_stall:53 top_fairness:54 \
+  top_throughput_pool:55 top_hot_line:56 \
   top_model_m1:71 top_model_m2:72 top_model_m3:73 top_model_m4:74 top_model_p1:75 \
-  top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80
+  top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80 \
+  top_model_m5:81 top_model_m6:82 top_search_stale:83 top_search_fix:84 top_search_dn_error:85 \
+  top_search_w1_time:86 top_search_w2_time:87 top_search_w2_none:88 top_search_two_domains:89 \
+  top_search_eight_domains:90 top_search_cmd_status:91 top_search_ambiguous:92 \
+  top_search_stale_key:93 top_search_stale_release:94 top_search_not_stale:95 top_search_reset:96
 
-# the minimal build runs the data path tests again
+# the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
-  top_key_reload:65 top_reset_mid:66 top_first_cycle:67
+  top_key_reload:65 top_reset_mid:66 top_first_cycle:67 \
+  top_maint_cmds:121 top_init_range:122 top_scrub_regs:123 top_search_unsupported:124
 
 .PHONY: tb-build test-top
 
@@ -32,6 +42,31 @@ $(DV_BUILD)/%/smie_tb: $(DV_SRCS)
 	  --Mdir $(DV_BUILD)/$*/obj -o ../smie_tb
 
 tb-build: $(DV_BUILD)/default/smie_tb $(DV_BUILD)/minimal/smie_tb
+
+# one full weight 3 correction at the top level, about 22.3 million cycles, outside CI
+.PHONY: search-w3-top
+search-w3-top: $(DV_BUILD)/default/smie_tb
+	@mkdir -p $(DV_BUILD)/logs
+	$(DV_BUILD)/default/smie_tb +TEST=top_search_w3_time +SEED=97 +verilator+seed+97 \
+	  +verilator+rand+reset+2 | tee $(DV_BUILD)/logs/search_w3.log
+	@grep -q "^PASS top_search_w3_time" $(DV_BUILD)/logs/search_w3.log
+
+# the initializer and scrubber tests on the default build, the test of their planted faults
+DV_TESTS_MAINT := $(filter top_init_% top_scrub_% top_keyload_scrub:% top_reset_maint:% \
+  top_maint_cmds:%,$(DV_TESTS))
+
+.PHONY: test-maint
+test-maint: $(DV_BUILD)/default/smie_tb
+	@mkdir -p $(DV_BUILD)/logs
+	@for t in $(DV_TESTS_MAINT); do \
+	  name=$${t%%:*}; seed=$${t##*:}; log=$(DV_BUILD)/logs/maint_$$name.log; \
+	  $(DV_BUILD)/default/smie_tb +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 >$$log 2>&1; \
+	  if grep -q "^PASS $$name" $$log; then echo "PASS $$name"; else echo "FAIL $$name (log $$log)"; fi; \
+	done | tee $(DV_BUILD)/logs/maint_summary.txt
+	@pass=$$(grep -c '^PASS' $(DV_BUILD)/logs/maint_summary.txt); \
+	  fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/maint_summary.txt); \
+	  echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # one line per test, then the totals. A test without a PASS line has failed. A failing test listed
 # in the failing section of dv/known_issues.txt does not fail the target, and a listed test that

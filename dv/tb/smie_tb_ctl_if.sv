@@ -8,6 +8,7 @@ interface smie_tb_ctl_if (
 );
   logic   rst_n;
   longint cycle;
+  logic   force_accept;
 endinterface
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

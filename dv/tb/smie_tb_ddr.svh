@@ -13,6 +13,10 @@ class smie_ddr_op;
   smie_line_addr_t       line;
   longint                due;
   bit                    error;
+  longint                start_cycle;
+  longint                done_cycle   = -1;
+  bit            [511:0] data;
+  bit            [ 63:0] tag;
 endclass
 
 class smie_ddr_model;
@@ -27,6 +31,7 @@ class smie_ddr_model;
   int                            arready_pct                             = 100;
   int                            awready_pct                             = 100;
   int                            wready_pct                              = 100;
+  smie_model                     backing;
 
   // error injection on chosen lines, one shot each
   int                            rd_error_lines  [smie_line_addr_t];
@@ -55,6 +60,11 @@ class smie_ddr_model;
   longint                        land_cycles     [smie_line_addr_t] [$];
   longint                        b_cycles        [smie_line_addr_t] [$];
 
+  // every downstream read and write in handshake order, while trace is set
+  bit                            trace;
+  smie_ddr_op                    rd_trace        [               $];
+  smie_ddr_op                    wr_trace        [               $];
+
   function new(virtual smie_tb_dn_if dn_vif, virtual smie_tb_ctl_if ctl_vif);
     vif = dn_vif;
     ctl = ctl_vif;
@@ -68,6 +78,7 @@ class smie_ddr_model;
   function smie_mem_line_t peek(smie_line_addr_t line);
     smie_mem_line_t l;
     if (mem.exists(line)) return mem[line];
+    if (backing != null) return backing.backing(line);
     l.data = '0;
     l.tag  = '0;
     return l;
@@ -145,6 +156,8 @@ class smie_ddr_model;
         op.id   = vif.arid;
         op.line = vif.araddr[39:6];
         op.due  = delay(read_latency);
+        op.start_cycle = ctl.cycle;
+        if (trace) rd_trace.push_back(op);
         if (vif.arlen != 0 || vif.arsize != 3'd6 || vif.araddr[5:0] != 0)
           error($sformatf("read len %0d size %0d addr %0h", vif.arlen, vif.arsize, vif.araddr));
         touched[op.line] = 1'b1;
@@ -161,6 +174,8 @@ class smie_ddr_model;
         op.line = vif.awaddr[39:6];
         if (vif.awlen != 0 || vif.awsize != 3'd6 || vif.awaddr[5:0] != 0)
           error($sformatf("write len %0d size %0d addr %0h", vif.awlen, vif.awsize, vif.awaddr));
+        op.start_cycle = ctl.cycle;
+        if (trace) wr_trace.push_back(op);
         touched[op.line] = 1'b1;
         aw_count[op.line]++;
         aws.push_back(op);
@@ -179,6 +194,7 @@ class smie_ddr_model;
         r_hs_cycle[r_cur.line].cycles.push_back(ctl.cycle);
         history[r_cur.line].push_back(
             $sformatf("@%0d dn R id %0d data %h", ctl.cycle, r_cur.id, vif.rdata[63:0]));
+        r_cur.done_cycle = ctl.cycle;
         r_cur = null;
         rd_inflight--;
         reads_done++;
@@ -186,6 +202,7 @@ class smie_ddr_model;
       if (b_hs) begin
         b_cycles[b_cur.line].push_back(ctl.cycle);
         history[b_cur.line].push_back($sformatf("@%0d dn B id %0d", ctl.cycle, b_cur.id));
+        b_cur.done_cycle = ctl.cycle;
         b_cur = null;
         wr_inflight--;
         writes_done++;
@@ -198,6 +215,8 @@ class smie_ddr_model;
         bit [63:0] strb = wstrb_q.pop_front();
         l.data = wdata_q.pop_front();
         l.tag  = wtag_q.pop_front();
+        op.data = l.data;
+        op.tag = l.tag;
         if (strb != '1) error($sformatf("partial strobe %h on line %0h", strb, op.line));
         if (wr_error_lines.exists(op.line)) begin
           op.error = 1'b1;
@@ -228,6 +247,8 @@ class smie_ddr_model;
             r_cur.error = 1'b1;
             rd_error_lines.delete(r_cur.line);
           end
+          r_cur.data = l.data;
+          r_cur.tag = l.tag;
           vif.rvalid = 1'b1;
           vif.rid = r_cur.id;
           vif.rdata = l.data;

@@ -75,6 +75,15 @@ class smie_model;
   int unsigned    drops      [               8];
   bit             overflow   [               8];
 
+  // ranges whose never-written lines read as a line tagged under the range's slot
+  smie_line_addr_t backing_base [$];
+  longint          backing_lines[$];
+  int              backing_slot [$];
+  smie_mem_line_t  backed       [smie_line_addr_t];
+
+  // lines whose init line may still come, so that the data a read returns is not predicted
+  bit              init_open    [smie_line_addr_t];
+
   function new();
     for (int s = 0; s < 64; s++) slots[s] = new();
   endfunction
@@ -123,13 +132,33 @@ class smie_model;
     return smie_aes::line_tag(slots[slot].rk1, slots[slot].rk2, line, data);
   endfunction
 
-  // unwritten memory reads as zero data with a zero tag
-  function smie_mem_line_t peek(smie_line_addr_t line);
+  function void back_range(int slot, smie_line_addr_t base, longint lines);
+    backing_base.push_back(base);
+    backing_lines.push_back(lines);
+    backing_slot.push_back(slot);
+  endfunction
+
+  // the tag is taken under the slot's key at the first access, so a later key load fails the line
+  function smie_mem_line_t backing(smie_line_addr_t line);
     smie_mem_line_t l;
-    if (mem.exists(line)) return mem[line];
+    if (backed.exists(line)) return backed[line];
     l.data = '0;
     l.tag  = '0;
+    foreach (backing_slot[i]) begin
+      if (line >= backing_base[i] && longint'(line - backing_base[i]) < backing_lines[i]) begin
+        for (int k = 0; k < 8; k++) l.data[64*k+:64] = {27'(k), 3'b101, line};
+        l.tag = tag_of(backing_slot[i], line, l.data);
+        backed[line] = l;
+        break;
+      end
+    end
     return l;
+  endfunction
+
+  // unwritten memory reads as zero data with a zero tag, or from a backing range
+  function smie_mem_line_t peek(smie_line_addr_t line);
+    if (mem.exists(line)) return mem[line];
+    return backing(line);
   endfunction
 
   function void store(int slot, smie_line_addr_t line, bit [511:0] data);
@@ -138,6 +167,27 @@ class smie_model;
     l.tag = tag_of(slot, line, data);
     mem[line] = l;
     last_writer[line] = slot;
+  endfunction
+
+  // the initializer's line is zero data tagged under the slot's current key
+  function smie_mem_line_t init_value(int slot, smie_line_addr_t line);
+    smie_mem_line_t l;
+    l.data = '0;
+    l.tag  = tag_of(slot, line, '0);
+    return l;
+  endfunction
+
+  function void init_line(int slot, smie_line_addr_t line);
+    store(slot, line, '0);
+  endfunction
+
+  // a scrub read checks the line the memory returned, and answers nothing upstream
+  function smie_fault_rec scrub(int slot, smie_line_addr_t line, smie_mem_line_t seen,
+                                bit dn_error);
+    bit [63:0] calc = tag_of(slot, line, seen.data);
+    if (dn_error) return file_fault(slot, line, $countones(calc ^ seen.tag), KIND_DN_READ);
+    if (calc != seen.tag) return file_fault(slot, line, $countones(calc ^ seen.tag), KIND_SCRUB);
+    return null;
   endfunction
 
   function smie_fault_rec file_fault(int slot, smie_line_addr_t line, int syndrome,
@@ -176,6 +226,7 @@ class smie_model;
     l = peek(line);
     calc = tag_of(slot, line, l.data);
     e.data = l.data;
+    if (init_open.exists(line)) e.check_data = 1'b0;
     if (calc == l.tag) begin
       e.resp = 2'b00;
     end else begin

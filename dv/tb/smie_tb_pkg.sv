@@ -13,6 +13,7 @@ package smie_tb_pkg;
 
   `include "smie_tb_aes.svh"
   `include "smie_tb_model.svh"
+  `include "smie_tb_model_search.svh"
   `include "smie_tb_ddr.svh"
   `include "smie_tb_axi_master.svh"
   `include "smie_tb_apb.svh"
@@ -20,6 +21,9 @@ package smie_tb_pkg;
   `include "smie_tb_env.svh"
   `include "smie_tb_tests.svh"
   `include "smie_tb_tests_order.svh"
+  `include "smie_tb_tests_perf.svh"
+  `include "smie_tb_tests_search.svh"
+  `include "smie_tb_tests_maint.svh"
   `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */

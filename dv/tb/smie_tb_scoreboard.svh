@@ -18,6 +18,8 @@ class smie_sb_txn;
   smie_expect              exp;
   smie_mem_line_t          old_line;
   smie_mem_line_t          new_line;
+  bit              [511:0] rdata;
+  bit              [  1:0] rresp;
 
   function string show();
     return $sformatf(
@@ -241,6 +243,10 @@ class smie_scoreboard;
     t = rd_pend[p][int'(rid)][0];
     e = t.exp;
     t.beats++;
+    if (t.beats == 1) begin
+      t.rdata = rdata;
+      t.rresp = rresp;
+    end
     if (rlast != (t.beats == int'(t.len) + 1))
       error($sformatf("rlast %0d on beat %0d of %s", rlast, t.beats, t.show()));
     if (e.refused) begin

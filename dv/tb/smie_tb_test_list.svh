@@ -97,7 +97,15 @@ class smie_tests;
         return t;
       end
       "top_throughput": begin
+        smie_throughput_random_test t = new(name);
+        return t;
+      end
+      "top_throughput_pool": begin
         smie_throughput_test t = new(name);
+        return t;
+      end
+      "top_hot_line": begin
+        smie_hot_line_test t = new(name);
         return t;
       end
       "top_latency": begin
@@ -150,6 +158,134 @@ class smie_tests;
       end
       "top_model_p6": begin
         smie_model_p6_test t = new(name);
+        return t;
+      end
+      "top_init_range": begin
+        smie_init_range_test t = new(name);
+        return t;
+      end
+      "top_init_race": begin
+        smie_init_race_test t = new(name);
+        return t;
+      end
+      "top_init_two_pages": begin
+        smie_init_two_pages_test t = new(name);
+        return t;
+      end
+      "top_init_release": begin
+        smie_init_release_test t = new(name);
+        return t;
+      end
+      "top_init_keyload": begin
+        smie_init_keyload_test t = new(name);
+        return t;
+      end
+      "top_init_rate": begin
+        smie_init_rate_test t = new(name);
+        return t;
+      end
+      "top_scrub_fault": begin
+        smie_scrub_fault_test t = new(name);
+        return t;
+      end
+      "top_scrub_overflow": begin
+        smie_scrub_overflow_test t = new(name);
+        return t;
+      end
+      "top_scrub_order": begin
+        smie_scrub_order_test t = new(name);
+        return t;
+      end
+      "top_keyload_scrub": begin
+        smie_keyload_scrub_test t = new(name);
+        return t;
+      end
+      "top_scrub_race": begin
+        smie_scrub_race_test t = new(name);
+        return t;
+      end
+      "top_scrub_release": begin
+        smie_scrub_release_test t = new(name);
+        return t;
+      end
+      "top_scrub_regs": begin
+        smie_scrub_regs_test t = new(name);
+        return t;
+      end
+      "top_reset_maint": begin
+        smie_reset_maint_test t = new(name);
+        return t;
+      end
+      "top_search_fix": begin
+        smie_search_fix_test t = new(name);
+        return t;
+      end
+      "top_search_dn_error": begin
+        smie_search_dn_error_test t = new(name);
+        return t;
+      end
+      "top_search_w1_time": begin
+        smie_search_time_test t = new(name, 1, '{300}, '{}, 0, 200000);
+        return t;
+      end
+      "top_search_w2_time": begin
+        smie_search_time_test t = new(name, 2, '{127, 128}, '{}, 135000, 400000);
+        return t;
+      end
+      "top_search_w3_time": begin
+        smie_search_time_test t = new(name, 3, '{5, 260, 500}, '{}, 0, 30000000);
+        return t;
+      end
+      "top_search_w2_none": begin
+        smie_search_w2_none_test t = new(name);
+        return t;
+      end
+      "top_search_two_domains": begin
+        smie_search_two_domains_test t = new(name);
+        return t;
+      end
+      "top_search_eight_domains": begin
+        smie_search_eight_domains_test t = new(name);
+        return t;
+      end
+      "top_search_cmd_status": begin
+        smie_search_cmd_status_test t = new(name);
+        return t;
+      end
+      "top_search_ambiguous": begin
+        smie_search_ambiguous_test t = new(name);
+        return t;
+      end
+      "top_search_stale": begin
+        smie_search_stale_test t = new(name);
+        return t;
+      end
+      "top_search_stale_key": begin
+        smie_search_stale_key_test t = new(name);
+        return t;
+      end
+      "top_search_stale_release": begin
+        smie_search_stale_release_test t = new(name);
+        return t;
+      end
+      "top_search_not_stale": begin
+        smie_search_not_stale_test t = new(name);
+        return t;
+      end
+      "top_search_reset": begin
+        smie_search_reset_test t = new(name);
+        return t;
+      end
+      "top_search_unsupported": begin
+        smie_search_unsupported_test t = new(name);
+        return t;
+      end
+      "top_model_m5": begin
+        smie_model_m5_test t = new(name);
+        return t;
+      end
+      "top_model_m6": begin
+        smie_model_m6_test t = new(name);
         return t;
       end
       default: return null;

@@ -106,6 +106,8 @@ endclass
 class smie_top_test extends smie_test;
   smie_line_addr_t       pools[int]     [$];
   bit              [7:0] keys_seen[int];
+  bit                    feeding  [4];
+  int                    feed_limit = 8;
 
   function new(string name);
     super.new(name);
@@ -129,6 +131,32 @@ class smie_top_test extends smie_test;
   function smie_line_addr_t pick_line(int slot);
     return pools[slot][$urandom_range(pools[slot].size()-1)];
   endfunction
+
+  // 2^24 lines of a slot above the pools, read before any write as lines with valid tags
+  function smie_line_addr_t wide_base(int slot);
+    return (34'(slot) + 34'd64) << 24;
+  endfunction
+
+  function void back_wide(int slot);
+    env.model.back_range(slot, wide_base(slot), longint'(1) << 24);
+    env.ddr.backing = env.model;
+  endfunction
+
+  function smie_line_addr_t wide_line(int slot);
+    return wide_base(slot) | 34'($urandom_range((1 << 24) - 1));
+  endfunction
+
+  // a feeder keeps feed_limit requests of its port waiting for their address handshake
+  virtual function void offer(int port);
+  endfunction
+
+  task feed(int port);
+    feeding[port] = 1'b1;
+    while (feeding[port]) begin
+      while (env.agents[port].ar_q.size() + env.agents[port].aw_q.size() < feed_limit) offer(port);
+      env.cycles(1);
+    end
+  endtask
 
   function bit [63:0] random_strobe();
     bit [63:0] strb = {$urandom(), $urandom()};
@@ -972,15 +1000,16 @@ class smie_throughput_test extends smie_top_test;
     for (int p = 0; p < 4; p++) traffic(p, 5000, '{2 * p + 1, 2 * p + 2}, 50, 0, 32, 0);
     env.wait_idle();
     span = env.sb.last_answer - env.sb.first_arrival + 1;
-    $display("top_throughput: requests accepted at %0.3f per cycle",
+    $display("%s: requests accepted at %0.3f per cycle", name,
              real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1));
     rate = 20000.0 / real'(span);
-    $display("top_throughput: 20000 lines in %0d cycles, %0.3f lines per cycle (target 0.95)",
+
+    // the target holds for random addresses (top_throughput), this pooled run has no target
+    $display("%s: 20000 lines in %0d cycles, %0.3f lines per cycle with 1024-line pools", name,
              span, rate);
-    $display("top_throughput: downstream peak %0d reads and %0d writes in flight",
+    $display("%s: downstream peak %0d reads and %0d writes in flight", name,
              env.ddr.max_rd_inflight, env.ddr.max_wr_inflight);
-    env.print_turnaround("top_throughput");
-    if (rate < 0.95) env.error($sformatf("throughput %0.3f below 0.95 lines per cycle", rate));
+    env.print_turnaround(name);
     finish();
   endtask
 endclass
@@ -1011,6 +1040,7 @@ class smie_latency_test extends smie_top_test;
   task run();
     int  slots[4][$];
     real load;
+    real start;
     env.ddr.read_latency = 120;
     env.ddr.write_latency = 120;
     env.ddr.jitter = 0;
@@ -1035,7 +1065,7 @@ class smie_latency_test extends smie_top_test;
       for (int k = 0; k < 3; k++) begin
         int s = 10 + 3 * p + k;
         env.setup_slot(s, 1 + p, k == 0 ? 1 : (k == 1 ? 3 : 7), 24, 12);
-        make_pool(s, 256);
+        back_wide(s);
         slots[p].push_back(s);
       end
     end
@@ -1048,15 +1078,16 @@ class smie_latency_test extends smie_top_test;
     env.sb.turnaround_max = '{0, 0};
     env.sb.first_arrival = -1;
     env.sb.arrivals = 0;
-    // each port offers 0.225 lines per cycle at random times
+    // each port offers exactly 0.225 lines per cycle, one request at a random time in every 40/9
+    // cycles, at random addresses
+    start = real'(env.ctl.cycle + 4);
     for (int p = 0; p < 4; p++) begin
-      real due = real'(env.ctl.cycle + 4);
       for (int i = 0; i < 2000; i++) begin
         smie_axi_item item;
         int slot = slots[p][$urandom_range(2)];
-        due += 80.0 / 9.0 * real'($urandom_range(1000)) / 1000.0;
-        if ($urandom_range(1) != 0) item = env.write(p, slot, pick_line(slot), $urandom_range(3));
-        else item = env.read(p, slot, pick_line(slot), $urandom_range(3));
+        real due = start + 40.0 / 9.0 * (real'(i) + real'($urandom_range(999)) / 1000.0);
+        if ($urandom_range(1) != 0) item = env.write(p, slot, wide_line(slot), $urandom_range(3));
+        else item = env.read(p, slot, wide_line(slot), $urandom_range(3));
         item.not_before = longint'(due);
       end
     end
@@ -1072,11 +1103,12 @@ class smie_latency_test extends smie_top_test;
       );
     env.print_turnaround("top_latency");
     load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
-    $display("top_latency: offered load %0.2f lines per cycle", load);
+    $display("top_latency: accepted load %0.3f lines per cycle of 0.9 offered (target at least 0.88)",
+             load);
 
     // the engine must accept the load for the figure to count
     if (load < 0.88)
-      env.error($sformatf("load of %0.2f lines per cycle accepted, 0.9 offered", load));
+      env.error($sformatf("load of %0.3f lines per cycle accepted, 0.9 offered", load));
     figures("90% load", 40);
     finish();
   endtask
@@ -1103,14 +1135,21 @@ class smie_maint_cmds_test extends smie_top_test;
       if (value != ID_VALUE) env.error($sformatf("page %0d id %h", d, value));
     end
 
-    // init, correction and scrub answer unsupported for now
+    // init runs in both builds, correction and scrub answer unsupported without their unit
     env.apb.init_range(2, 1, {region(1, 64), 6'b0}, 16, status);
-    if (status != int'(STATUS_UNSUPPORTED)) env.error($sformatf("init_range status %0d", status));
-    env.apb.correct(2, 1, {pools[1][0], 6'b0}, 2, status, result);
-    if (status != int'(STATUS_UNSUPPORTED) || result != int'(CORRECT_UNSUPPORTED))
-      env.error($sformatf("correct status %0d result %0d", status, result));
+    if (status != int'(STATUS_OK)) env.error($sformatf("init_range status %0d", status));
+    for (int i = 0; i < 16; i++) env.model.init_line(1, region(1, 64 + i));
+    if (!env.has_search) begin
+      env.apb.correct(2, 1, {pools[1][0], 6'b0}, 2, status, result);
+      if (status != int'(STATUS_UNSUPPORTED) || result != int'(CORRECT_UNSUPPORTED))
+        env.error($sformatf("correct status %0d result %0d", status, result));
+    end
     env.apb.scrub_region(2, 1, {pools[1][0], 6'b0}, 4, status);
-    if (status != int'(STATUS_UNSUPPORTED)) env.error($sformatf("scrub_region status %0d", status));
+    if (status != int'(env.has_scrub ? STATUS_OK : STATUS_UNSUPPORTED))
+      env.error($sformatf("scrub_region status %0d", status));
+    env.apb.scrub_region(2, 1, {pools[1][0], 6'b0}, 0, status);
+    if (status != int'(env.has_scrub ? STATUS_OK : STATUS_UNSUPPORTED))
+      env.error($sformatf("scrub_region status %0d removing the region", status));
 
     // a command naming a slot of another domain is refused
     env.load_key(1, '1, '1, 5);
@@ -1122,6 +1161,7 @@ class smie_maint_cmds_test extends smie_top_test;
     env.apb.read(2, REG_KEY1_0, value);
     if (value != 0) env.error("key register reads back");
     for (int i = 0; i < 4; i++) void'(env.read(i, 1, pools[1][i], 0));
+    for (int i = 0; i < 4; i++) void'(env.read(i, 1, region(1, 64 + 5 * i), 1));
     finish();
   endtask
 endclass

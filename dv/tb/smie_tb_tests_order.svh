@@ -188,30 +188,82 @@ class smie_keyload_rready_stall_test extends smie_order_test;
 endclass
 
 class smie_fairness_test extends smie_order_test;
-  int weights[4] = '{1, 1, 2, 1};
+  int              weights    [4] = '{1, 1, 2, 1};
+  int              read_pct   [4] = '{40, 50, 38, 50};
+  smie_line_addr_t bad        [int]                   [$];
+  bit              firmware_on;
+  bit              firmware_done;
+  int              calls;
+  int              unsupported;
+  int              completed;
+  int              results    [8];
 
   function new(string name);
     super.new(name);
     max_cycles = 400000;
   endfunction
 
+  // port 0 reads damaged lines and writes parts of intact and damaged lines, the others stream
+  function void offer(int port);
+    int slot = 2 * port + 1 + $urandom_range(1);
+    if (port == 0) begin
+      int kind = $urandom_range(9);
+      int id = $urandom_range(15);
+      smie_line_addr_t line = bad[slot][$urandom_range(bad[slot].size()-1)];
+      if (kind < read_pct[0] / 10) void'(env.read(0, slot, line, id));
+      else if (kind < 7) void'(env.write(0, slot, pick_line(slot), id, 0, random_strobe()));
+      else void'(env.write(0, slot, line, id, 0, random_strobe()));
+    end else if ($urandom_range(99) < read_pct[port]) begin
+      void'(env.read(port, slot, wide_line(slot), $urandom_range(31)));
+    end else begin
+      void'(env.write(port, slot, wide_line(slot), $urandom_range(31)));
+    end
+  endfunction
+
+  // the domain of port 0 starts a new correction job whenever none is running
+  task firmware();
+    while (firmware_on) begin
+      int status, result;
+      bit [31:0] value;
+      smie_line_addr_t line = bad[1][$urandom_range(bad[1].size()-1)];
+      env.apb.correct(1, 1, {line, 6'b0}, 1, status, result);
+      calls++;
+      if (status == int'(STATUS_OK)) begin
+        while (result == int'(CORRECT_RUNNING) && firmware_on) begin
+          env.apb.read(1, REG_CORRECT_RESULT, value);
+          result = int'(value & CORRECT_RESULT_CODE_MASK);
+        end
+        if (result != int'(CORRECT_RUNNING)) begin
+          completed++;
+          results[result]++;
+        end
+      end else if (status == int'(STATUS_UNSUPPORTED)) begin
+        unsupported++;
+      end else begin
+        env.error($sformatf("correct on page 1 status %0d", status));
+        break;
+      end
+    end
+    firmware_done = 1'b1;
+  endtask
+
   task run();
-    smie_line_addr_t bad[int][$];
-    int status, result;
-    bit dry[4];
     int stalled[4] = '{0, 0, 0, 0};
+    bit dry[4];
     longint total = 0;
     int weight_sum = 0;
-    int flood = 6000;
+    real lowest = 1.0e9;
+    int lowest_port = 1;
+    bit [31:0] value;
+    longint start;
 
-    void'($value$plusargs("FLOOD=%d", flood));
     for (int p = 0; p < 4; p++) begin
       env.setup_slot(2 * p + 1, p + 1, 4, p == 0 ? 32 : 24, p == 0 ? 16 : 12);
       env.setup_slot(2 * p + 2, p + 1, 4, p == 0 ? 32 : 24, p == 0 ? 16 : 12);
       env.port_weight(p, weights[p]);
       weight_sum += weights[p];
     end
-    for (int s = 3; s < 9; s++) make_pool(s, 1024);
+    for (int s = 3; s < 9; s++) back_wide(s);
 
     // the tenant of port 0 owns intact lines and lines with four flipped data bits
     for (int s = 1; s < 3; s++) begin
@@ -230,10 +282,6 @@ class smie_fairness_test extends smie_order_test;
         bad[s].push_back(line);
       end
     end
-    env.apb.correct(1, 1, {bad[1][0], 6'b0}, 2, status, result);
-    if (status == int'(STATUS_UNSUPPORTED))
-      $display("top_fairness: no correction search in this RTL, so no correction job runs");
-    else env.error("correct accepted a job, and this test does not yet keep the search busy");
 
     env.ddr.read_latency = 120;
     env.ddr.write_latency = 120;
@@ -241,19 +289,17 @@ class smie_fairness_test extends smie_order_test;
     env.ddr.out_of_order = 1'b0;
     back_pressure(100, 100);
 
-    // port 0 floods, the other ports stay backlogged
-    for (int i = 0; i < flood; i++) begin
-      int slot = 1 + $urandom_range(1);
-      int kind = $urandom_range(9);
-      int id = $urandom_range(15);
-      smie_line_addr_t line = bad[slot][$urandom_range(bad[slot].size()-1)];
-      if (kind < 4) void'(env.read(0, slot, line, id));
-      else if (kind < 7) void'(env.write(0, slot, pick_line(slot), id, 0, random_strobe()));
-      else void'(env.write(0, slot, line, id, 0, random_strobe()));
-    end
-    for (int p = 1; p < 4; p++) traffic(p, 8000, '{2 * p + 1, 2 * p + 2}, 50, 0, 32, 0);
+    // every port stays backlogged, while firmware keeps the correction engine busy
+    firmware_on = 1'b1;
+    fork
+      feed(0);
+      feed(1);
+      feed(2);
+      feed(3);
+      firmware();
+    join_none
+    env.cycles(1000);
 
-    env.cycles(2000);
     env.sb.port_cost = '{0, 0, 0, 0};
     env.sb.port_read_wait = '{0, 0, 0, 0};
     env.sb.port_reads = '{0, 0, 0, 0};
@@ -268,8 +314,10 @@ class smie_fairness_test extends smie_order_test;
       end
     end
     env.sb.count_cost = 1'b0;
-    for (int p = 0; p < 4; p++) env.agents[p].drop_unsent();
+    feeding = '{0, 0, 0, 0};
+    firmware_on = 1'b0;
 
+    // shares of the MAC slots the four ports were granted, in proportion to weight
     foreach (env.sb.port_cost[p]) total += env.sb.port_cost[p];
     $display("top_fairness: %0d MAC slots answered in 10000 cycles, %0.3f per cycle", total,
              real'(total) / 10000.0);
@@ -278,14 +326,35 @@ class smie_fairness_test extends smie_order_test;
       real ratio = real'(env.sb.port_cost[p]) / share;
       real wait_mean = real'(env.sb.port_read_wait[p]) /
           real'(env.sb.port_reads[p] > 0 ? env.sb.port_reads[p] : 1);
-      $display("top_fairness: port %0d weight %0d, %0d MAC slots, %0.2f of its weighted share", p,
-               weights[p], env.sb.port_cost[p], ratio);
+      $display("top_fairness: port %0d weight %0d, %0d%% reads, %0d MAC slots, %0.2f of its weighted share",
+               p, weights[p], read_pct[p], env.sb.port_cost[p], ratio);
       $display("top_fairness: port %0d held off %0d cycles, read arrival to R %0.0f cycles", p,
                stalled[p], wait_mean);
       if (dry[p]) env.error($sformatf("port %0d ran out of requests in the window", p));
-      if (p != 0 && ratio < 0.9)
-        env.error($sformatf("port %0d got %0.2f of its weighted share, below 0.90", p, ratio));
+      if (p != 0 && ratio < lowest) begin
+        lowest = ratio;
+        lowest_port = p;
+      end
     end
+    $display("top_fairness: correct called %0d times, %0d jobs completed, %0d UNSUPPORTED",
+             calls, completed, unsupported);
+    for (int r = 0; r < 8; r++)
+      if (results[r] != 0) $display("top_fairness: %0d jobs ended with result %0d", results[r], r);
+    $display("top_fairness: lowest weighted share of ports 1 to 3 is %0.3f (port %0d), target at least 0.90",
+             lowest, lowest_port);
+    if (lowest < 0.9)
+      env.error($sformatf("port %0d got %0.3f of its weighted share, below 0.90", lowest_port, lowest
+                ));
+
+    // the last job ends before the memory is compared
+    while (!firmware_done) env.cycles(1);
+    start = env.ctl.cycle;
+    do begin
+      env.apb.read(1, REG_CORRECT_RESULT, value);
+    end while ((value & CORRECT_RESULT_CODE_MASK) == 32'(CORRECT_RUNNING) &&
+               env.ctl.cycle - start < 200000);
+    if ((value & CORRECT_RESULT_CODE_MASK) == 32'(CORRECT_RUNNING))
+      env.error("the last correction job did not end");
     finish();
   endtask
 endclass

@@ -17,6 +17,7 @@ module smie_tb_top #(
   smie_tb_apb_if apb (.clk(clk));
 
   initial ctl.cycle = 0;
+  initial ctl.force_accept = 1'b0;
 
   // power-on reset with a falling edge, because the flops reset on that edge and not on the level
   initial begin
@@ -173,6 +174,22 @@ module smie_tb_top #(
       .pslverr      (apb.pslverr),
       .irq          (apb.irq)
   );
+
+  // one extra acceptance in the correction search, for the ambiguous test. A released variable
+  // keeps its forced value until its driver runs again, so it is held low for a cycle first
+  if (SMIE_HAS_SEARCH) begin : g_force
+    initial
+      forever begin
+        @(posedge ctl.force_accept);
+        @(posedge clk);
+        #1 force smie_tb_top.u_dut.g_search.u_search.cand_accept = 1'b1;
+        @(posedge clk);
+        #1 force smie_tb_top.u_dut.g_search.u_search.cand_accept = 1'b0;
+        @(posedge clk);
+        #1 release smie_tb_top.u_dut.g_search.u_search.cand_accept;
+        ctl.force_accept = 1'b0;
+      end
+  end
 
   initial begin
     smie_env env;

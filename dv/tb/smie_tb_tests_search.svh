@@ -1,0 +1,871 @@
+class smie_search_test extends smie_order_test;
+  smie_search_model  search;
+  smie_search_expect expected     [8];
+  int                job_slot     [8];
+  smie_line_addr_t   job_line     [8];
+  longint            job_start    [8];
+  longint            job_end      [8];
+  int                reads_before [8];
+  int                lands_before [8];
+  int                resp_before  [8];
+  bit        [31:0]  page_result  [8];
+  bit        [31:0]  page_flip    [8] [3];
+  smie_mem_line_t    clean        [smie_line_addr_t];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function bit differs(bit [31:0] a[3], bit [31:0] b[3]);
+    foreach (a[k]) if (a[k] != b[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit any_set(bit [31:0] a[3]);
+    foreach (a[k]) if (a[k] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int dn_reads(smie_line_addr_t line);
+    return env.ddr.ar_count.exists(line) ? env.ddr.ar_count[line] : 0;
+  endfunction
+
+  function int dn_lands(smie_line_addr_t line);
+    return env.ddr.land_cycles.exists(line) ? env.ddr.land_cycles[line].size() : 0;
+  endfunction
+
+  function int dn_responses(smie_line_addr_t line);
+    if (!env.ddr.r_hs_cycle.exists(line)) return 0;
+    return env.ddr.r_hs_cycle[line].cycles.size();
+  endfunction
+
+  // a line with a valid tag, then the injected flips
+  function smie_line_addr_t damaged(int slot, int index, int data_bits[$], int tag_bits[$]);
+    smie_line_addr_t line = region(slot, index);
+    env.preload(slot, line, smie_rand512());
+    clean[line] = env.model.peek(line);
+    env.flip(line, data_bits, tag_bits);
+    return line;
+  endfunction
+
+  function void expect_code(int page, int code);
+    expected[page].code = code;
+    expected[page].bits.delete();
+  endfunction
+
+  // arguments, CMD and the status poll, then the RUNNING result of an accepted job
+  task start_job(int page, int slot, smie_line_addr_t line, int max_weight, int hint[$] = '{},
+                 int expected_status = int'(STATUS_OK));
+    bit [39:0] addr = {line, 6'b0};
+    bit [31:0] value;
+    int status = -1;
+    if (expected_status == int'(STATUS_OK)) begin
+      expected[page] = search.predict(slot, line, max_weight, hint);
+      job_slot[page] = slot;
+      job_line[page] = line;
+      reads_before[page] = dn_reads(line);
+      lands_before[page] = dn_lands(line);
+      resp_before[page] = dn_responses(line);
+    end
+    env.apb.write(page, REG_ARG_SLOT, 32'(slot));
+    env.apb.write(page, REG_ARG_BASE_LO, addr[31:0]);
+    env.apb.write(page, REG_ARG_BASE_HI, 32'(addr[39:32]));
+    env.apb.write(page, REG_ARG_MAX_WEIGHT, 32'(max_weight));
+    env.apb.write(page, REG_CMD, 32'(CMD_CORRECT));
+    if (expected_status == int'(STATUS_OK)) job_start[page] = env.apb.done_cycle;
+    for (int i = 0; i < 200 && status < 0; i++) begin
+      env.apb.read(page, REG_CMD_STATUS, value);
+      if ((value & CMD_STATUS_BUSY_MASK) == 0) status = int'(value & CMD_STATUS_CODE_MASK);
+    end
+    if (status != expected_status)
+      env.error($sformatf(
+                "correct on page %0d slot %0d line %0h: status %0d, expected %0d",
+                page,
+                slot,
+                line,
+                status,
+                expected_status
+                ));
+    if (expected_status != int'(STATUS_OK) || status != int'(STATUS_OK)) return;
+    env.apb.read(page, REG_CORRECT_RESULT, value);
+    if (value != 32'(CORRECT_RUNNING))
+      env.error($sformatf("page %0d: CORRECT_RESULT %h after an accepted correct, expected RUNNING",
+                          page, value));
+    for (int k = 0; k < 3; k++) begin
+      env.apb.read(page, REG_CORRECT_FLIP_0 + 12'(4 * k), value);
+      if (value != 0)
+        env.error($sformatf("page %0d: CORRECT_FLIP_%0d %h while RUNNING", page, k, value));
+    end
+  endtask
+
+  task wait_jobs(int pages[$], longint limit);
+    bit [31:0] value;
+    bit done[8];
+    int left = pages.size();
+    longint start = env.ctl.cycle;
+    while (left > 0 && env.ctl.cycle - start < limit) begin
+      foreach (pages[i]) begin
+        if (done[pages[i]]) continue;
+        env.apb.read(pages[i], REG_CORRECT_RESULT, value);
+        if ((value & CORRECT_RESULT_CODE_MASK) != 32'(CORRECT_RUNNING)) begin
+          done[pages[i]] = 1'b1;
+          job_end[pages[i]] = env.apb.done_cycle;
+          left--;
+        end
+      end
+    end
+    foreach (pages[i])
+      if (!done[pages[i]])
+        env.error($sformatf("page %0d: job still RUNNING after %0d cycles", pages[i], limit));
+  endtask
+
+  task wait_job(int page, longint limit = 20000);
+    wait_jobs('{page}, limit);
+  endtask
+
+  task wait_raw_read(int page, string what);
+    longint start = env.ctl.cycle;
+    while (dn_reads(job_line[page]) == reads_before[page] && env.ctl.cycle - start < 3000)
+      env.cycles(1);
+    if (dn_reads(job_line[page]) == reads_before[page])
+      env.error($sformatf("%s: no raw read of line %0h", what, job_line[page]));
+  endtask
+
+  task wait_raw_data(int page, string what);
+    longint start = env.ctl.cycle;
+    wait_raw_read(page, what);
+    while (dn_responses(job_line[page]) == resp_before[page] && env.ctl.cycle - start < 3000)
+      env.cycles(1);
+  endtask
+
+  task read_page(int page, output bit [31:0] result, output bit [31:0] flips[3]);
+    env.apb.read(page, REG_CORRECT_RESULT, result);
+    for (int k = 0; k < 3; k++) env.apb.read(page, REG_CORRECT_FLIP_0 + 12'(4 * k), flips[k]);
+  endtask
+
+  // the page still reads what it read last
+  task expect_page(int page, string what);
+    bit [31:0] result;
+    bit [31:0] flips[3];
+    read_page(page, result, flips);
+    if (result != page_result[page] || differs(flips, page_flip[page]))
+      env.error($sformatf(
+                "%s: page %0d reads %h %h %h %h, before %h %h %h %h",
+                what,
+                page,
+                result,
+                flips[0],
+                flips[1],
+                flips[2],
+                page_result[page],
+                page_flip[page][0],
+                page_flip[page][1],
+                page_flip[page][2]
+                ));
+  endtask
+
+  // result, flips, downstream reads of the line and the write-back of a fixed line
+  task check_job(int page, string what, int line_reads = 1, int line_writes = 0);
+    smie_search_expect e = expected[page];
+    smie_line_addr_t line = job_line[page];
+    bit [31:0] result;
+    bit [31:0] flips[3];
+    int writes = line_writes + (e.code == int'(CORRECT_FIXED) ? 1 : 0);
+    longint start = env.ctl.cycle;
+    read_page(page, result, flips);
+    page_result[page] = result;
+    page_flip[page] = flips;
+    if (result != e.result_word())
+      env.error($sformatf(
+                "%s: CORRECT_RESULT %h, expected %h (%s)", what, result, e.result_word(), e.show()));
+    for (int k = 0; k < 3; k++)
+      if (flips[k] != e.flip_word(k))
+        env.error($sformatf("%s: CORRECT_FLIP_%0d %h, expected %h", what, k, flips[k], e.flip_word(k)
+                  ));
+
+    while (dn_lands(line) < lands_before[page] + writes && env.ctl.cycle - start < 3000)
+      env.cycles(1);
+    env.cycles(200);
+    if (dn_lands(line) != lands_before[page] + writes)
+      env.error($sformatf(
+                "%s: %0d downstream writes of line %0h, expected %0d",
+                what,
+                dn_lands(line) - lands_before[page],
+                line,
+                writes
+                ));
+    if (dn_reads(line) != reads_before[page] + line_reads)
+      env.error($sformatf(
+                "%s: %0d downstream reads of line %0h, expected %0d",
+                what,
+                dn_reads(line) - reads_before[page],
+                line,
+                line_reads
+                ));
+    if (e.code == int'(CORRECT_FIXED)) begin
+      smie_mem_line_t written = env.ddr.peek(line);
+      bit [511:0] data = e.raw.data ^ e.mask();
+      bit [63:0] tag = env.model.tag_of(job_slot[page], line, data);
+      if (written.data != data || written.tag != tag)
+        env.error($sformatf(
+                  "%s: write-back %h/%h, expected %h/%h",
+                  what,
+                  written.data[63:0],
+                  written.tag,
+                  data[63:0],
+                  tag
+                  ));
+      search.apply(job_slot[page], line, e);
+    end
+  endtask
+
+  task run_case(int page, int slot, int index, int max_weight, int data_bits[$], int tag_bits[$],
+                string what);
+    smie_line_addr_t line = damaged(slot, index, data_bits, tag_bits);
+    int intended = data_bits.size() + tag_bits.size() <= max_weight ? int'(CORRECT_FIXED) :
+        int'(CORRECT_NONE);
+    start_job(page, slot, line, max_weight, data_bits);
+
+    // any other acceptance is a model fault or a near-collision of the odds in the collision analysis
+    if (expected[page].code != intended)
+      env.error($sformatf("%s: model predicts %s", what, expected[page].show()));
+    wait_job(page);
+    check_job(page, what);
+  endtask
+
+  // later reads of fixed lines return the clean data
+  task read_back(smie_line_addr_t lines[$]);
+    smie_axi_item items[$];
+    foreach (lines[i]) items.push_back(env.read(i % 4, env.model.last_writer[lines[i]], lines[i], i % 3));
+    finish();
+    foreach (items[i]) begin
+      expect_okay(items[i], $sformatf("read of fixed line %0h", lines[i]));
+      if (items[i].rdata != clean[lines[i]].data)
+        env.error($sformatf("fixed line %0h reads %h, clean %h", lines[i], items[i].rdata[63:0],
+                            clean[lines[i]].data[63:0]));
+    end
+  endtask
+
+  task run();
+    search = new(env.model);
+    run_search();
+  endtask
+
+  virtual task run_search();
+  endtask
+endclass
+
+class smie_search_fix_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t fixed[$];
+    smie_line_addr_t line;
+    env.setup_slot(12, 3);
+    run_case(3, 12, 0, 0, '{}, '{}, "intact line, limit 0");
+    run_case(3, 12, 1, 1, '{0}, '{}, "bit 0");
+    run_case(3, 12, 2, 1, '{127}, '{}, "bit 127");
+    run_case(3, 12, 3, 1, '{128}, '{}, "bit 128");
+    run_case(3, 12, 4, 1, '{511}, '{}, "bit 511");
+    run_case(3, 12, 5, 1, '{}, '{63}, "tag bit 63");
+    run_case(3, 12, 6, 0, '{}, '{5}, "tag bit 5, limit 0");
+    run_case(3, 12, 7, 1, '{300}, '{7}, "bit 300 and tag bit 7, limit 1");
+    run_case(3, 12, 8, 0, '{42}, '{}, "bit 42, limit 0");
+    run_case(3, 12, 9, 1, '{17, 400}, '{}, "bits 17 and 400, limit 1");
+    for (int i = 0; i < 6; i++) fixed.push_back(region(12, i));
+
+    // unfixed lines still fail
+    for (int i = 6; i < 10; i++) void'(env.read(i % 4, 12, region(12, i), 5));
+    read_back(fixed);
+  endtask
+endclass
+
+class smie_search_dn_error_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line;
+    env.setup_slot(5, 2);
+    line = damaged(5, 0, '{77}, '{});
+    env.ddr.rd_error_lines[line] = 1;
+    start_job(2, 5, line, 1, '{77});
+    expect_code(2, int'(CORRECT_NONE));
+    search.raw_read_error(5, line);
+    wait_job(2);
+    check_job(2, "raw read with a downstream error");
+
+    // the error was one shot, so a second job fixes the line
+    start_job(2, 5, line, 1, '{77});
+    wait_job(2);
+    check_job(2, "second job");
+    read_back('{line});
+  endtask
+endclass
+
+class smie_search_time_test extends smie_search_test;
+  int     max_weight;
+  int     data_bits  [$];
+  int     tag_bits   [$];
+  longint target;
+
+  function new(string name, int weight, int data[$], int tag[$], longint limit, longint cycles);
+    super.new(name);
+    max_weight = weight;
+    data_bits = data;
+    tag_bits = tag;
+    target = limit;
+    max_cycles = cycles;
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line;
+    longint taken;
+    env.ddr.read_latency = 120;
+    env.ddr.write_latency = 120;
+    env.setup_slot(20, 4);
+    line = damaged(20, 0, data_bits, tag_bits);
+    start_job(4, 20, line, max_weight, data_bits);
+    if (expected[4].code != int'(CORRECT_FIXED))
+      env.error($sformatf("model predicts %s", expected[4].show()));
+    wait_job(4, max_cycles);
+    taken = job_end[4] - job_start[4];
+    if (target > 0) $display("%s: %0d cycles, target %0d", name, taken, target);
+    else $display("%s: %0d cycles", name, taken);
+    if (target > 0 && taken > target)
+      env.error($sformatf("weight %0d search took %0d cycles, above %0d", max_weight, taken, target));
+    check_job(4, $sformatf("weight %0d search", max_weight));
+    read_back('{line});
+  endtask
+endclass
+
+class smie_search_w2_none_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line;
+    env.setup_slot(22, 6);
+    line = damaged(22, 0, '{11, 200, 201, 390}, '{});
+    start_job(6, 22, line, 2, '{11, 200, 201, 390});
+    if (expected[6].code != int'(CORRECT_NONE))
+      env.error($sformatf("model predicts %s", expected[6].show()));
+    wait_job(6, 300000);
+    check_job(6, "four flips, limit 2");
+    void'(env.read(0, 22, line, 0));
+    finish();
+  endtask
+endclass
+
+class smie_search_two_domains_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+    max_cycles = 700000;
+  endfunction
+
+  task run_search();
+    smie_line_addr_t a, b;
+    longint taken[2];
+    longint apart;
+    env.setup_slot(1, 1);
+    env.setup_slot(2, 2);
+    a = damaged(1, 0, '{0, 127}, '{});
+    b = damaged(2, 0, '{200}, '{9});
+    start_job(1, 1, a, 2, '{0, 127});
+    start_job(2, 2, b, 2, '{200});
+    foreach (expected[d])
+      if (expected[d] != null && expected[d].code != int'(CORRECT_FIXED))
+        env.error($sformatf("model predicts %s on page %0d", expected[d].show(), d));
+    wait_jobs('{1, 2}, 600000);
+    check_job(1, "bits 0 and 127, limit 2");
+    check_job(2, "bit 200 and tag bit 9, limit 2");
+
+    // 131,329 candidates each in turns of 4,096, so 32 full turns of each job alternate and the last
+    // 257 candidates of the later job follow those of the earlier one
+    taken[0] = job_end[1] - job_start[1];
+    taken[1] = job_end[2] - job_start[2];
+    apart = job_end[2] - job_end[1];
+    $display("top_search_two_domains: jobs took %0d and %0d cycles, the second ended %0d cycles after the first",
+             taken[0], taken[1], apart);
+    for (int i = 0; i < 2; i++)
+      if (taken[i] < 255000 || taken[i] > 270000)
+        env.error($sformatf("job %0d took %0d cycles, expected 255,000 to 270,000 when shared", i + 1,
+                            taken[i]));
+    if (apart < 200 || apart > 4096 + 1000)
+      env.error($sformatf("the jobs ended %0d cycles apart, expected one short last turn", apart));
+    read_back('{a, b});
+  endtask
+endclass
+
+class smie_search_eight_domains_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    int data_bits[8][$];
+    int tag_bits[8][$];
+    int weights[8] = '{1, 1, 1, 1, 1, 0, 1, 1};
+    int pages[$];
+    smie_line_addr_t lines[8];
+    smie_line_addr_t fixed[$];
+    data_bits[0].push_back(0);
+    data_bits[1].push_back(511);
+    tag_bits[2].push_back(3);
+    data_bits[3].push_back(10);
+    data_bits[3].push_back(20);
+    data_bits[4].push_back(128);
+    data_bits[6].push_back(127);
+    tag_bits[6].push_back(1);
+    data_bits[7].push_back(300);
+    for (int d = 0; d < 8; d++) begin
+      env.setup_slot(8 + d, d);
+      lines[d] = damaged(8 + d, 0, data_bits[d], tag_bits[d]);
+      pages.push_back(d);
+      page_result[d] = 32'(CORRECT_IDLE);
+      expect_page(d, "before any job");
+    end
+
+    // all eight queued at once
+    for (int d = 0; d < 8; d++) start_job(d, 8 + d, lines[d], weights[d], data_bits[d]);
+    wait_jobs(pages, 40000);
+    for (int d = 0; d < 8; d++) begin
+      check_job(d, $sformatf("domain %0d", d));
+      if (expected[d].code == int'(CORRECT_FIXED)) fixed.push_back(lines[d]);
+    end
+    for (int d = 0; d < 8; d++) expect_page(d, "after all jobs");
+
+    // one job at a time, while the other pages keep their results
+    for (int d = 0; d < 8; d++) begin
+      smie_line_addr_t line = damaged(8 + d, 1, '{61 * d + 5}, '{});
+      start_job(d, 8 + d, line, 1, '{61 * d + 5});
+      wait_job(d);
+      check_job(d, $sformatf("second job of domain %0d", d));
+      for (int other = 0; other < 8; other++)
+        if (other != d) expect_page(other, $sformatf("after the second job of domain %0d", d));
+      fixed.push_back(line);
+    end
+    read_back(fixed);
+  endtask
+endclass
+
+class smie_search_cmd_status_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line, other;
+    env.setup_slot(4, 2);
+    env.setup_slot(6, 3);
+    env.bind_slot(7, 2);
+    line = damaged(4, 0, '{250}, '{});
+    other = damaged(6, 0, '{251}, '{});
+    page_result[2] = 32'(CORRECT_IDLE);
+    page_result[3] = 32'(CORRECT_IDLE);
+
+    // refused before any job
+    start_job(2, 6, other, 1, '{}, int'(STATUS_NOT_OWNER));
+    start_job(2, 7, region(7, 0), 1, '{}, int'(STATUS_BAD_ARG));
+    start_job(2, 30, region(30, 0), 1, '{}, int'(STATUS_NOT_OWNER));
+    start_job(0, 4, line, 1, '{}, int'(STATUS_NOT_OWNER));
+    expect_page(2, "refused commands before any job");
+    expect_page(3, "commands on page 2");
+
+    // a second correct while the job runs
+    start_job(2, 4, line, 1, '{250});
+    start_job(2, 4, line, 0, '{}, int'(STATUS_BUSY));
+    wait_job(2);
+    check_job(2, "job with a refused second correct");
+    expect_page(3, "job on page 2");
+
+    // refused after a result, which stays
+    start_job(2, 6, other, 1, '{}, int'(STATUS_NOT_OWNER));
+    start_job(2, 7, region(7, 0), 1, '{}, int'(STATUS_BAD_ARG));
+    expect_page(2, "refused commands after a result");
+    read_back('{line});
+  endtask
+endclass
+
+class smie_search_ambiguous_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line;
+    bit [31:0] value;
+    longint start;
+    env.setup_slot(9, 5);
+    line = damaged(9, 0, '{3}, '{});
+    start_job(5, 9, line, 1, '{3});
+    wait_raw_data(5, "ambiguous job");
+    env.cycles(200);
+
+    // a second acceptance forced in the middle of the candidates
+    env.ctl.force_accept = 1'b1;
+    start = env.ctl.cycle;
+    while (env.ctl.force_accept && env.ctl.cycle - start < 20) env.cycles(1);
+    if (env.ctl.force_accept) env.error("the acceptance was not forced");
+    env.apb.read(5, REG_CORRECT_RESULT, value);
+    if (value != 32'(CORRECT_RUNNING))
+      env.error($sformatf("result %h right after the forced acceptance, expected RUNNING", value));
+    expect_code(5, int'(CORRECT_AMBIGUOUS));
+    wait_job(5);
+    check_job(5, "two acceptances");
+
+    // nothing was written, so the line is fixed by a second job
+    start_job(5, 9, line, 1, '{3});
+    wait_job(5);
+    check_job(5, "second job");
+    read_back('{line});
+  endtask
+endclass
+
+class smie_model_m5_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x;
+    smie_axi_item w;
+    env.setup_slot(1, 1);
+    x = damaged(1, 0, '{99}, '{});
+    env.ddr.read_latency = 200;
+    start_job(1, 1, x, 1, '{99});
+
+    // the write arrives behind the granted raw read, hundreds of cycles before the search can end
+    wait_raw_read(1, "m5");
+    w = env.write(1, 1, x, 3);
+    wait_answer(w, "full write during the search");
+    expect_okay(w, "full write during the search");
+    expect_code(1, int'(CORRECT_STALE));
+    wait_job(1);
+    check_job(1, "full write during the search", 1, 1);
+    if (env.ddr.peek(x).data != w.data[0]) env.error("line x does not hold the written data");
+    finish();
+  endtask
+endclass
+
+class smie_model_m6_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x, y;
+    smie_axi_item w;
+    env.setup_slot(1, 1);
+    env.ddr.read_latency = 200;
+
+    // a partial write whose old line verifies
+    x = damaged(1, 0, '{}, '{});
+    start_job(1, 1, x, 1);
+    wait_raw_read(1, "m6 intact line");
+    w = env.write(2, 1, x, 3, 0, random_strobe());
+    wait_answer(w, "partial write during the search");
+    expect_okay(w, "partial write during the search");
+    expect_code(1, int'(CORRECT_STALE));
+    wait_job(1);
+    check_job(1, "passing partial write during the search", 2, 1);
+
+    // a partial write that fails its check
+    y = damaged(1, 1, '{260}, '{});
+    start_job(1, 1, y, 1, '{260});
+    wait_raw_read(1, "m6 damaged line");
+    w = env.write(2, 1, y, 3, 0, random_strobe());
+    wait_answer(w, "failing partial write during the search");
+    if (w.resp != 2'b10) env.error("the partial write of a damaged line was not answered SLVERR");
+    wait_job(1);
+    check_job(1, "failing partial write during the search", 2, 0);
+    read_back('{y});
+  endtask
+endclass
+
+class smie_search_stale_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x;
+    smie_axi_item w;
+    bit [31:0] value;
+    env.setup_slot(3, 6);
+    x = damaged(3, 0, '{310}, '{});
+    start_job(6, 3, x, 2, '{310});
+    wait_raw_data(6, "stale job");
+    env.cycles(2000);
+    env.apb.read(6, REG_CORRECT_RESULT, value);
+    if (value != 32'(CORRECT_RUNNING))
+      env.error($sformatf("result %h 2000 cycles into a weight 2 search", value));
+    w = env.write(2, 3, x, 1);
+    wait_answer(w, "full write during the search");
+    expect_okay(w, "full write during the search");
+    expect_code(6, int'(CORRECT_STALE));
+    wait_job(6, 300000);
+    check_job(6, "full write during a weight 2 search", 1, 1);
+
+    // firmware runs correct again on the rewritten line, which is intact
+    start_job(6, 3, x, 0);
+    wait_job(6);
+    check_job(6, "second job on the rewritten line");
+    finish();
+  endtask
+endclass
+
+class smie_search_stale_key_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x;
+    smie_blk_t k1 = random_key();
+    smie_blk_t k2 = random_key();
+    int status;
+    env.setup_slot(14, 7);
+    x = damaged(14, 0, '{450}, '{});
+    env.ddr.read_latency = 200;
+
+    // keys staged first, so that the load starts one APB write after the raw read
+    for (int w = 0; w < 4; w++) begin
+      env.apb.write(7, REG_KEY1_0 + 12'(4 * w), k1[32*w+:32]);
+      env.apb.write(7, REG_KEY2_0 + 12'(4 * w), k2[32*w+:32]);
+    end
+    start_job(7, 14, x, 1, '{450});
+    wait_raw_read(7, "key load job");
+    env.apb.command(7, int'(CMD_KEY_LOAD), status);
+    if (status != int'(STATUS_OK)) env.error($sformatf("key_load status %0d", status));
+    env.model.load_key(14, k1, k2);
+    expect_code(7, int'(CORRECT_STALE));
+    wait_job(7);
+    check_job(7, "key load during the search");
+
+    // the line keeps its old tag and fails under the new key
+    void'(env.read(1, 14, x, 0));
+    finish();
+  endtask
+endclass
+
+class smie_search_stale_release_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x;
+    smie_blk_t k1 = random_key();
+    smie_blk_t k2 = random_key();
+    smie_axi_item w;
+    bit [31:0] value;
+    longint released;
+    env.bind_slot(16, 1);
+    env.load_key(16, k1, k2);
+    x = damaged(16, 0, '{33}, '{});
+
+    // a weight 3 job, ended by the release of its slot
+    start_job(1, 16, x, 3, '{33});
+    wait_raw_data(1, "weight 3 job");
+    env.cycles(500);
+    env.apb.read(1, REG_CORRECT_RESULT, value);
+    if (value != 32'(CORRECT_RUNNING))
+      env.error($sformatf("result %h 500 cycles into a weight 3 search", value));
+    env.release_slot(16, 1);
+    released = env.ctl.cycle;
+    expect_code(1, int'(CORRECT_STALE));
+    wait_job(1, 2000);
+    $display("top_search_stale_release: result read %0d cycles after the release completed",
+             job_end[1] - released);
+    if (job_end[1] - released > 20) env.error("the job did not end with the release");
+    check_job(1, "release during a weight 3 search");
+
+    // a write of the released slot is refused and leaves the line as it was
+    w = env.write(0, 16, x, 2);
+    wait_answer(w, "write on the released slot");
+    expect_refused(w, "write on the released slot");
+    start_job(1, 16, x, 1, '{}, int'(STATUS_NOT_OWNER));
+    env.sb.unfuzz_slot(16);
+
+    // bound again with the same keys, the line is fixed by a new job
+    env.bind_slot(16, 1);
+    env.load_key(16, k1, k2);
+    start_job(1, 16, x, 1, '{33});
+    wait_job(1);
+    check_job(1, "job after the rebind");
+    read_back('{x});
+  endtask
+endclass
+
+class smie_search_not_stale_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t x, y;
+    smie_axi_item writes[$];
+    smie_axi_item w;
+    int pending;
+    env.setup_slot(10, 2);
+    env.setup_slot(11, 2);
+    env.release_slot(11, 2);
+    env.sb.unfuzz_slot(11);
+    env.ddr.read_latency = 200;
+
+    // a failing partial write and refused writes during the search
+    x = damaged(10, 0, '{222}, '{});
+    start_job(2, 10, x, 1, '{222});
+    wait_raw_read(2, "job beside refused writes");
+    writes.push_back(env.write(1, 10, x, 1, 0, random_strobe()));
+    writes.push_back(env.write(2, 40, x, 1));
+    writes.push_back(env.write(3, 11, x, 1));
+    foreach (writes[i]) wait_answer(writes[i], $sformatf("write %0d during the search", i));
+    foreach (writes[i])
+      if (writes[i].resp != 2'b10)
+        env.error($sformatf("write %0d during the search answered %0d, expected SLVERR", i,
+                            writes[i].resp));
+    wait_job(2);
+    check_job(2, "failing and refused writes during the search", 2, 0);
+
+    // a write that arrives before the CMD write leaves an intact line to the job
+    env.ddr.read_latency = 40;
+    y = damaged(10, 1, '{50}, '{});
+    w = env.write(0, 10, y, 4);
+    while (!env.sb.line_arrivals.exists(y)) env.cycles(1);
+    pending = dn_lands(y) == 0 ? 1 : 0;
+    start_job(2, 10, y, 1, '{50});
+    wait_job(2);
+    check_job(2, "write before the CMD write", 1, pending);
+    if (env.ddr.peek(y).data != w.data[0]) env.error("line y does not hold the written data");
+    read_back('{x});
+  endtask
+endclass
+
+class smie_search_reset_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_reset_mid_test watch = new(name);
+    smie_line_addr_t x;
+    smie_blk_t k1 = random_key();
+    smie_blk_t k2 = random_key();
+    smie_axi_item first_requests[$];
+    bit [31:0] value;
+    bit [31:0] flips[3];
+    longint released;
+    longint apb_first;
+    watch.env = env;
+    env.bind_slot(2, 2);
+    env.load_key(2, k1, k2);
+    x = damaged(2, 0, '{64}, '{});
+    start_job(2, 2, x, 3, '{64});
+    wait_raw_data(2, "weight 3 job");
+    env.cycles(300);
+
+    // reset in the search, with the masters and the controller reset too
+    @(negedge env.ctl.clk);
+    #1;
+    env.ctl.rst_n = 1'b0;
+    fork
+      watch.watch_reset_end();
+    join_none
+    @(negedge env.ctl.clk);
+    env.sb.reset_flush();
+    env.model.reset_state();
+    env.cycles(5);
+    #1;
+    env.ctl.rst_n = 1'b1;
+    released = env.ctl.cycle;
+
+    // accesses offered in zeroization are taken in the first ready cycle
+    env.cycles(1);
+    for (int p = 0; p < 4; p++) begin
+      env.agents[p].first_ar_hs = -1;
+      env.agents[p].first_aw_hs = -1;
+      first_requests.push_back(env.read(p, 2, x, p));
+      first_requests.push_back(env.write(p, 2, region(2, 8 + p), p));
+    end
+    env.apb.aborted = 1'b0;
+    env.apb.read(2, REG_CORRECT_RESULT, value);
+    apb_first = env.apb.done_cycle;
+    if (value != 32'(CORRECT_IDLE)) env.error($sformatf("CORRECT_RESULT %h after reset", value));
+    env.wait_idle();
+    if (watch.reset_end < 0) begin
+      env.error("no port became ready after the reset");
+    end else begin
+      $display("top_search_reset: ready %0d cycles after rst_n rose", watch.reset_end - released);
+      if (apb_first != watch.reset_end)
+        env.error($sformatf("APB read done at +%0d, ready from +%0d", apb_first - released,
+                            watch.reset_end - released));
+      for (int p = 0; p < 4; p++)
+        if (env.agents[p].first_ar_hs != watch.reset_end ||
+            env.agents[p].first_aw_hs != watch.reset_end)
+          env.error($sformatf("port %0d: first AR at +%0d and AW at +%0d, ready from +%0d", p,
+                              env.agents[p].first_ar_hs - released,
+                              env.agents[p].first_aw_hs - released, watch.reset_end - released));
+    end
+    foreach (first_requests[i])
+      if (first_requests[i].resp != 2'b10)
+        env.error("a request after the reset was not refused, although its slot is free");
+    for (int d = 0; d < 8; d++) begin
+      read_page(d, value, flips);
+      if (value != 32'(CORRECT_IDLE) || any_set(flips))
+        env.error($sformatf("page %0d reads %h %h %h %h after reset", d, value, flips[0], flips[1],
+                            flips[2]));
+    end
+    if (dn_lands(x) != lands_before[2]) env.error("line x was written by the job cut by reset");
+
+    // the same keys again, and the line is still there to fix
+    env.bind_slot(2, 2);
+    env.load_key(2, k1, k2);
+    start_job(2, 2, x, 1, '{64});
+    wait_job(2);
+    check_job(2, "job after the reset");
+    read_back('{x});
+  endtask
+endclass
+
+class smie_search_unsupported_test extends smie_search_test;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t line;
+    bit [31:0] value;
+    bit [31:0] flips[3];
+    int status, result;
+    if (env.has_search) begin
+      env.error("this test needs the build without the search");
+      return;
+    end
+    env.apb.read(0, REG_CONFIG, value);
+    if ((value & CONFIG_HAS_SEARCH_MASK) != 0) env.error($sformatf("CONFIG %h", value));
+    env.setup_slot(1, 2);
+    line = damaged(1, 0, '{5}, '{});
+    env.apb.correct(2, 1, {line, 6'b0}, 1, status, result);
+    if (status != int'(STATUS_UNSUPPORTED) || result != int'(CORRECT_UNSUPPORTED))
+      env.error($sformatf("correct status %0d result %0d", status, result));
+    env.cycles(300);
+
+    // the page that asked reads UNSUPPORTED, the others keep the reset value
+    for (int d = 0; d < 8; d++) begin
+      bit [31:0] code = d == 2 ? 32'(CORRECT_UNSUPPORTED) : 32'(CORRECT_IDLE);
+      read_page(d, value, flips);
+      if (value != code || any_set(flips))
+        env.error($sformatf("page %0d reads %h %h %h %h", d, value, flips[0], flips[1], flips[2]));
+    end
+    if (dn_reads(line) != 0 || dn_lands(line) != 0) env.error("the line reached the memory");
+    finish();
+  endtask
+endclass
