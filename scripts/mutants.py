@@ -56,6 +56,10 @@ UNIT_TESTS = {
     "smie_wpath": "test-wrv",
     "smie_rverify": "test-wrv",
     "smie_faultq": "test-wrv",
+    "smie_search": "test-search",
+    "smie_init": "test-maint",
+    "smie_scrub": "test-maint",
+    "smie_maint": "test-maint",
 }
 
 CONTROL_WORDS = re.compile(
@@ -72,11 +76,13 @@ def unit_of(path):
     return None
 
 
-def candidates():
+def candidates(units):
     rows = []
     for name in sorted(os.listdir("rtl")):
         path = os.path.join("rtl", name)
         if not name.endswith(".sv") or unit_of(path) is None:
+            continue
+        if units and not any(name.startswith(unit) for unit in units):
             continue
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
@@ -123,7 +129,8 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    units = [unit for unit in args.units.split(",") if unit]
+    pool = [c for c in candidates(units) if (c[0], str(c[1])) not in taken]
     picked = []
     for kind in ("control", "data"):
         keys = ["%s:%d" % (path, number) for path, number, k in pool if k == kind]
@@ -165,7 +172,7 @@ def apply(row, root):
 def run_one(row, build):
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     if not apply(row, work):
         return row, "gone", ""
     result = subprocess.run(["make", "-s", row["test"], "BUILD=" + os.path.join(work, "build")], cwd=work,
@@ -226,6 +233,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="stade-mie")
+    draw_parser.add_argument("--units", default="", help="comma-separated file prefixes to draw from")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--all", action="store_true")
