@@ -10,6 +10,16 @@ SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C 
 SYN_CHECK = run RUN_SCRIPT=$(abspath syn/check.tcl) RUN_LOG_NAME_STEM=smie_check
 SYN_LOG = $(abspath $(SYN_BUILD))/logs/asap7/smie
 SYN_RESULTS = $(abspath $(SYN_BUILD))/results/asap7/smie
+SYN_REPORTS = $(abspath $(SYN_BUILD))/reports/asap7/smie
+
+# memory check, then slack, cells, area and worst paths. Both always run, and either fails the target
+define syn_checks
+	@status=0; \
+	python3 syn/check_memories.py $(SYN_RESULTS)/$(1)/mem.json syn/flop_arrays.txt \
+	  $(SYN_REPORTS)/$(1)/smie_memories.txt || status=1; \
+	$(SYN_FLOW) SMIE_UNIT=$(1) FLOW_VARIANT=$(1) SMIE_CHECK_STAGE=synth $(SYN_CHECK) || status=1; \
+	exit $$status
+endef
 
 .PHONY: synth synth-unit pnr syn-flow-home
 
@@ -22,13 +32,13 @@ syn-flow-home:
 synth: syn-flow-home
 	@mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) SMIE_UNIT=smie_top FLOW_VARIANT=smie_top synth
-	$(SYN_FLOW) SMIE_UNIT=smie_top FLOW_VARIANT=smie_top SMIE_CHECK_STAGE=synth $(SYN_CHECK)
+	$(call syn_checks,smie_top)
 
 # one unit, synthesized and timed before placement
 synth-unit: syn-flow-home
 	@mkdir -p $(SYN_BUILD)
 	$(SYN_FLOW) SMIE_UNIT=$(SYN_UNIT) FLOW_VARIANT=$(SYN_UNIT) synth
-	$(SYN_FLOW) SMIE_UNIT=$(SYN_UNIT) FLOW_VARIANT=$(SYN_UNIT) SMIE_CHECK_STAGE=synth $(SYN_CHECK)
+	$(call syn_checks,$(SYN_UNIT))
 
 # each unit through routing and extraction, then slack, drc and routing checks
 pnr: syn-flow-home

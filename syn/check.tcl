@@ -28,7 +28,8 @@ foreach corner $::env(CORNERS) {
   if { $setup < 0 } {
     lappend failures "setup slack at $corner"
   }
-  if { $hold < 0 } {
+  # hold is repaired after the clock tree is built, so before placement it is only reported
+  if { $hold < 0 && $stage != "synth" } {
     lappend failures "hold slack at $corner"
   }
 }
@@ -36,8 +37,10 @@ foreach corner $::env(CORNERS) {
 set block [ord::get_db_block]
 set cells 0
 set macros 0
+set area 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
   if { [$master isBlock] } {
     incr macros
   } elseif { [$master isCore] && ![$master isFiller] && ![$master isEndCap] } {
@@ -45,6 +48,7 @@ foreach inst [$block getInsts] {
   }
 }
 append line " cells $cells macros $macros"
+append line [format " area %.0f" [expr { $area / double([$block getDbUnitsPerMicron]) ** 2 }]]
 
 if { $stage != "synth" } {
   # router violations
@@ -77,6 +81,46 @@ if { $stage != "synth" } {
     lappend failures "unrouted nets"
   }
 }
+
+# worst setup path into each unit, by the first u_ instance on the endpoint name
+set endpoints [dict create]
+set macro_cells [get_cells -quiet -filter "ref_name =~ fake*"]
+set macro_pins [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
+foreach pin [concat [all_registers -data_pins] $macro_pins] {
+  set unit_name top
+  foreach part [split [get_full_name $pin] .] {
+    if { [string match u_* $part] } {
+      set unit_name $part
+      break
+    }
+  }
+  dict lappend endpoints $unit_name $pin
+}
+dict set endpoints ports [all_outputs]
+
+set clock_sources [get_full_name [get_property [all_clocks] sources]]
+set paths [open $::env(REPORTS_DIR)/smie_paths_$stage.txt w]
+foreach unit_name [lsort [dict keys $endpoints]] {
+  set path_end [lindex [find_timing_paths -path_delay max -corner [lindex $::env(CORNERS) 0] \
+    -to [dict get $endpoints $unit_name]] 0]
+  if { $path_end == "" } {
+    continue
+  }
+  set path_pins [[$path_end path] pins]
+  set start ""
+  foreach pin [lreverse $path_pins] {
+    set name [get_full_name $pin]
+    if { $name ni $clock_sources && ![string match -nocase */clk $name] } {
+      set start $name
+      break
+    }
+  }
+  set text [format "%-12s slack %7.1f pins %3d %s -> %s" $unit_name \
+    [expr { [$path_end slack] * 1e12 }] [llength $path_pins] $start [get_full_name [lindex $path_pins 0]]]
+  puts "smie-path: $text"
+  puts $paths $text
+}
+close $paths
 
 puts "smie-check: $line"
 set report [open $::env(REPORTS_DIR)/smie_check_$stage.txt w]

@@ -16,6 +16,9 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+# The op table's line CAM (256 x 34) compares every entry each cycle and stays flops. Every
+# other array over 4,096 bits fails syn/check_memories.py unless syn/flop_arrays.txt names it.
+export SYNTH_MEMORY_MAX_BITS = 8704
 
 # corners
 export CORNER = WC
