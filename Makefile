@@ -2,6 +2,13 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 
+# Verilated models compile through ccache where it is installed, so that the runtime library and
+# the files a planted fault leaves unchanged compile once. The models include a precompiled header,
+# which ccache caches only with this sloppiness.
+CCACHE := $(shell command -v ccache)
+export OBJCACHE ?= $(if $(CCACHE),ccache)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 RTL_F := rtl/smie.f
 CHK_F := rtl/smie_chk.f
 PARAMS_default := -GSMIE_HAS_SEARCH=1 -GSMIE_HAS_SCRUB=1
@@ -33,7 +40,7 @@ elab:
 
 # unit and top-level tests, one summary line at the end
 test:
-	@scripts/run_tests.sh $(BUILD)
+	@scripts/run_tests.sh $(BUILD) $(JOBS)
 
 mutants:
 	@scripts/mutants.py run --build $(BUILD)/mutants
@@ -44,9 +51,14 @@ clean:
 check-regs-header:
 	@python3 scripts/check_regs_header.py
 
-# the command continuous integration runs
+# the command continuous integration runs. Lint and elab run niced beside the tests, and every
+# step runs to its end so that one failure does not hide another
 ci:
-	@$(MAKE) -s lint
-	@$(MAKE) -s elab
-	@$(MAKE) -s test
-	@scripts/mutants.py run --build $(BUILD)/mutants
+	@mkdir -p $(BUILD)/logs; status=0; \
+	nice -n 10 $(MAKE) -s lint >$(BUILD)/logs/lint.log 2>&1 & lint=$$!; \
+	nice -n 10 $(MAKE) -s elab >$(BUILD)/logs/elab.log 2>&1 & elab=$$!; \
+	$(MAKE) -s test || status=1; \
+	wait $$lint || { status=1; echo "lint failed"; }; cat $(BUILD)/logs/lint.log; \
+	wait $$elab || { status=1; echo "elab failed"; }; cat $(BUILD)/logs/elab.log; \
+	JOBS=2 scripts/mutants.py run --build $(BUILD)/mutants || status=1; \
+	exit $$status

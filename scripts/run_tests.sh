@@ -2,17 +2,35 @@
 # runs every test suite and sums their "N passed, N failed" lines
 set -uo pipefail
 build=${1:-build}
+jobs=${2:-$(nproc)}
 logs="$build/logs"
 mkdir -p "$logs"
 
-suites=(check-regs-header test-crypto test-keystore test-ingress test-optarb test-wrv test-top)
+suites=(check-regs-header test-crypto test-keystore test-ingress test-optarb test-wrv test-search test-top)
+
+# Every suite has its own build folder, so all of them run at once. The two top-level models are
+# the longest path, so they build side by side at full priority while the unit suites run niced.
+run_suite() {
+  if [ "$1" = test-top ]; then
+    make -s -j2 tb-build BUILD="$build" JOBS=$(((jobs + 1) / 2)) && make -s test-top BUILD="$build" JOBS="$jobs"
+  else
+    nice -n 10 make -s -j3 "$1" BUILD="$build" JOBS=2
+  fi
+}
+
+declare -A pids
+for suite in "${suites[@]}"; do
+  run_suite "$suite" >"$logs/$suite.log" 2>&1 &
+  pids[$suite]=$!
+done
+
 total_pass=0
 total_fail=0
 status=0
 
 for suite in "${suites[@]}"; do
   log="$logs/$suite.log"
-  if make -s "$suite" BUILD="$build" >"$log" 2>&1; then
+  if wait "${pids[$suite]}"; then
     rc=0
   else
     rc=$?
