@@ -29,4 +29,4 @@ test-search: $(SEARCH_BIN)
 
 # one full weight-3 fix, about 22.4 million cycles
 search-w3: $(SEARCH_BIN)
-	$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=w3
+	$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=w3 +watchdog=30000000

@@ -599,9 +599,20 @@ module smie_search_tb;
   // tests
   `include "smie_search_tests.svh"
 
-  string test_name;
+  string       test_name;
+  int unsigned watchdog_cycles;
+
+  // cycle watchdog, so that a hung job ends the run as a failure
+  always @(posedge clk) begin
+    if (cycle == watchdog_cycles) begin
+      check(1'b0, $sformatf("watchdog, no end after %0d cycles", watchdog_cycles));
+      $display("%0d passed, %0d failed", passed, failed);
+      smie_search_exit(1);
+    end
+  end
 
   initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 4_000_000;
     for (int s = 0; s < NUM_SLOTS; s++) set_key(s);
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     trace = $test$plusargs("trace");
