@@ -54,6 +54,9 @@ module smie_wpath_chk
   /* verilator lint_off SYNCASYNCNET */
 
   // write beats
+  a_wbuf_write_from_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbuf_wr_valid_s1_q |-> $past(|(ingress_wpath_wbeat_valid & wpath_ingress_wbeat_ready)));
   a_wbeat_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wpath_ingress_wbeat_ready));
   a_wbeat_grant_has_valid :

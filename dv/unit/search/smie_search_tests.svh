@@ -281,6 +281,21 @@ task automatic test_reset();
   check(!job_done[6], "job dropped by reset has no result");
 endtask
 
+// the first weight-3 candidates, tags sampled, then a release ends the job
+task automatic test_w3_start();
+  int d = 2;
+  int slot = 33;
+  start_job(d, slot, random_address(), 3, '{6, 90, 300}, 0, 0, 997);
+  wait_candidates(d, candidates_of(2) + 20000);
+  check(job_live[d] && job_candidates[d] >= candidates_of(2) + 20000,
+        $sformatf("weight 3 start: %0d candidates tested", job_candidates[d]));
+  slot_closing[slot] <= 1'b1;
+  wait_cycles(6);
+  slot_closing[slot] <= 1'b0;
+  wait_done(d, 5000);
+  expect_stale(d, "weight 3 ended by a release");
+endtask
+
 // one full weight-3 fix, outside continuous integration
 task automatic test_w3();
   int d = 0;
@@ -308,4 +323,5 @@ task automatic run_tests(string name);
   if (name == "all" || name == "reset") test_reset();
   if (name == "all" || name == "budget") test_budget();
   if (name == "all" || name == "turns") test_turns();
+  if (name == "all" || name == "w3_start") test_w3_start();
 endtask
