@@ -4,12 +4,13 @@ OPTARB_BUILD := $(or $(BUILD),build)/optarb
 OPTARB_BIN := $(OPTARB_BUILD)/obj/smie_optarb_tb
 OPTARB_TEST ?= all
 
-OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_queues.sv rtl/smie_optable.sv
+OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_lists.sv rtl/smie_optable_wake.sv \
+  rtl/smie_optable.sv
 OPTABLE_CHK := rtl/chk/smie_optable_chk.sv rtl/chk/smie_optable_bind.sv
-ARB_SRC := rtl/smie_arb_source.sv rtl/smie_arb.sv
+ARB_SRC := rtl/smie_arb_group.sv rtl/smie_arb_source.sv rtl/smie_arb.sv
 ARB_CHK := rtl/chk/smie_arb_chk.sv rtl/chk/smie_arb_bind.sv
 OPTARB_TB := dv/unit/optarb/smie_optarb_tb.sv dv/unit/optarb/smie_optarb_exit.cpp
-OPTARB_DEPS := rtl/smie_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \
+OPTARB_DEPS := rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \
   dv/unit/optarb/smie_optarb_tests.svh
 
 $(OPTARB_BIN): $(OPTARB_DEPS)
@@ -17,7 +18,7 @@ $(OPTARB_BIN): $(OPTARB_DEPS)
 	verilator --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -Idv/unit/optarb \
 	  --top-module smie_optarb_tb --Mdir $(OPTARB_BUILD)/obj -o smie_optarb_tb \
-	  rtl/smie_pkg.sv $(OPTABLE_SRC) $(ARB_SRC) $(OPTABLE_CHK) $(ARB_CHK) $(OPTARB_TB)
+	  rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(ARB_SRC) $(OPTABLE_CHK) $(ARB_CHK) $(OPTARB_TB)
 
 .PHONY: test-optarb lint-optarb
 
@@ -35,8 +36,8 @@ test-optarb: $(OPTARB_BIN)
 	done; echo "$$pass passed, $$fail failed"; exit $$status
 
 lint-optarb:
-	verilator --lint-only -Wall rtl/smie_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) \
+	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) \
 	  --top-module smie_optable
-	verilator --lint-only -Wall rtl/smie_pkg.sv $(ARB_SRC) $(ARB_CHK) --top-module smie_arb
-	slang --quiet rtl/smie_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) --top smie_optable
-	slang --quiet rtl/smie_pkg.sv $(ARB_SRC) $(ARB_CHK) --top smie_arb
+	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(ARB_SRC) $(ARB_CHK) --top-module smie_arb
+	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) --top smie_optable
+	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(ARB_SRC) $(ARB_CHK) --top smie_arb

@@ -1,4 +1,5 @@
 rtl/smie_pkg.sv
+rtl/smie_list_pkg.sv
 rtl/smie_regs_pkg.sv
 rtl/smie_rst_sync.sv
 rtl/smie_fifo.sv
@@ -20,8 +21,10 @@ rtl/smie_ingress_wr.sv
 rtl/smie_ingress.sv
 rtl/smie_dnport.sv
 rtl/smie_optable_merge.sv
-rtl/smie_optable_queues.sv
+rtl/smie_optable_lists.sv
+rtl/smie_optable_wake.sv
 rtl/smie_optable.sv
+rtl/smie_arb_group.sv
 rtl/smie_arb_source.sv
 rtl/smie_arb.sv
 rtl/smie_wpath_lineq.sv

@@ -1,8 +1,7 @@
 module smie_optable
   import smie_pkg::*;
-#(
-    localparam int unsigned NUM_CHANNELS = 2
-) (
+  import smie_list_pkg::*;
+(
     input  logic              clk,
     input  logic              rst_n,
     output logic [TIME_W-1:0] optable_ingress_time,
@@ -18,19 +17,17 @@ module smie_optable
     input logic [NUM_SLOTS-1:0][   GEN_W-1:0] keystore_optable_slot_gen,
 
     // write-backs of stale correction jobs, by slot
-    input logic [NUM_SLOTS-1:0] search_optable_wback_stale,
+    input  logic [NUM_SLOTS-1:0] search_optable_wback_stale,
+    output logic [NUM_SLOTS-1:0] optable_arb_wback_stale,
 
-    // queue heads
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
-    output smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind,
-    output logic          [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse,
+    // appends, lane w then lane m
+    output logic       [1:0] optable_arb_append_valid,
+    output smie_list_t [1:0] optable_arb_append_list,
 
     // pick from the arbiter
-    input logic              arb_optable_pick_valid,
-    input logic [ SRC_W-1:0] arb_optable_pick_src,
-    input logic [SLOT_W-1:0] arb_optable_pick_slot,
-    input logic              arb_optable_pick_channel,
-    input logic              arb_optable_pick_refuse,
+    input logic       arb_optable_pick_valid,
+    input smie_list_t arb_optable_pick_list,
+    input logic       arb_optable_pick_refuse,
 
     // granted operations
     output logic      optable_tweak_grant_valid,
@@ -51,95 +48,153 @@ module smie_optable
     output logic              optable_keystore_slot_live
 );
 
-  localparam int unsigned QUEUE_W = SRC_W + SLOT_W + 1;
   localparam int unsigned NUM_CPL = 4;
-  localparam int unsigned NUM_WAKES = NUM_CPL + 1;
-  localparam int unsigned WAKE_ID = NUM_CPL;
   localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
-  localparam int unsigned CHANNEL_WRITE = 1;
+  localparam int unsigned LANE_WAKE = 0;
+  localparam int unsigned LANE_MERGE = 1;
 
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] queue_head_refuse;
+  // entry fields
+  logic          [      LINE_W-1:0]           entry_line_q                 [NUM_OPS];
+  logic          [       SRC_W-1:0]           entry_src_q                  [NUM_OPS];
+  logic          [       TRK_W-1:0]           entry_trk_q                  [NUM_OPS];
+  logic          [      SLOT_W-1:0]           entry_slot_q                 [NUM_OPS];
+  smie_op_kind_e [     NUM_OPS-1:0]           entry_kind_q;
+  logic          [    ID_KEY_W-1:0]           entry_id_key_q               [NUM_OPS];
+  smie_list_t                                 entry_list_q                 [NUM_OPS];
+  logic          [        OP_W-1:0]           entry_hazard_succ_q          [NUM_OPS];
+  logic          [        OP_W-1:0]           entry_id_succ_q              [NUM_OPS];
 
-  // entry state
-  logic          [   LINE_W-1:0]              entry_line_q              [NUM_OPS];
-  logic          [    SRC_W-1:0]              entry_src_q               [NUM_OPS];
-  logic          [    TRK_W-1:0]              entry_trk_q               [NUM_OPS];
-  logic          [   SLOT_W-1:0]              entry_slot_q              [NUM_OPS];
-  smie_op_kind_e [  NUM_OPS-1:0]              entry_kind_q;
-  logic          [ ID_KEY_W-1:0]              entry_id_key_q            [NUM_OPS];
-  logic          [     OP_W-1:0]              entry_hazard_succ_q       [NUM_OPS];
-  logic          [     OP_W-1:0]              entry_id_succ_q           [NUM_OPS];
-  logic          [  NUM_OPS-1:0]              entry_valid_q;
-  logic          [  NUM_OPS-1:0]              entry_hazard_wait_q;
-  logic          [  NUM_OPS-1:0]              entry_id_wait_q;
-  logic          [  NUM_OPS-1:0]              entry_refuse_q;
-  logic          [  NUM_OPS-1:0]              entry_granted_q;
-  logic          [  NUM_OPS-1:0]              entry_line_tail_q;
-  logic          [  NUM_OPS-1:0]              entry_id_tail_q;
-  logic          [  NUM_OPS-1:0]              entry_hazard_succ_valid_q;
-  logic          [  NUM_OPS-1:0]              entry_id_succ_valid_q;
+  // entry flags
+  logic          [     NUM_OPS-1:0]           entry_valid_q;
+  logic          [     NUM_OPS-1:0]           entry_hazard_wait_q;
+  logic          [     NUM_OPS-1:0]           entry_id_wait_q;
+  logic          [     NUM_OPS-1:0]           entry_id_append_q;
+  logic          [     NUM_OPS-1:0]           entry_queued_q;
+  logic          [     NUM_OPS-1:0]           entry_granted_q;
+  logic          [     NUM_OPS-1:0]           entry_refuse_q;
+  logic          [     NUM_OPS-1:0]           entry_line_tail_q;
+  logic          [     NUM_OPS-1:0]           entry_id_tail_q;
+  logic          [     NUM_OPS-1:0]           entry_hazard_succ_valid_q;
+  logic          [     NUM_OPS-1:0]           entry_id_succ_valid_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [  NUM_OPS-1:0]              entry_head_q;
+  logic          [     NUM_OPS-1:0]           entry_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [  NUM_OPS-1:0]              entry_hazard_wait_next;
-  logic          [  NUM_OPS-1:0]              entry_id_wait_next;
+  logic          [     NUM_OPS-1:0]           entry_pending_set;
+  logic          [     NUM_OPS-1:0]           entry_hazard_wait_next;
+  logic          [     NUM_OPS-1:0]           entry_id_wait_next;
 
-  // merge stage
-  logic                                       merge_valid_m1_q;
+  // merge stage 0
+  logic                                       merge_valid_m0_q;
   // the arrival stamp only orders the merge
   /* verilator lint_off UNUSEDSIGNAL */
-  smie_req_t                                  merge_req_m1_q;
+  smie_req_t                                  merge_req_m0_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     OP_W-1:0]              merge_op_m1_q;
+  logic          [        OP_W-1:0]           merge_op_m0_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                       alloc_valid_q;
-  logic          [     OP_W-1:0]              alloc_op_q;
+  logic          [        OP_W-1:0]           alloc_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [  NUM_OPS-1:0]              merge_vec_m1;
-  logic          [  QUEUE_W-1:0]              merge_queue_m1;
-  logic          [ ID_KEY_W-1:0]              merge_id_key_m1;
-  logic                                       merge_id_linked_m1;
-  logic          [  NUM_OPS-1:0]              merge_line_match_m1;
-  logic          [  NUM_OPS-1:0]              merge_hazard_link_m1;
-  logic          [  NUM_OPS-1:0]              merge_id_match_m1;
-  logic          [  NUM_OPS-1:0]              merge_id_link_m1;
+  logic          [    ID_KEY_W-1:0]           merge_id_key_m0;
+  logic                                       merge_id_linked_m0;
+  logic          [     NUM_OPS-1:0]           merge_line_match_m0;
+  logic          [     NUM_OPS-1:0]           merge_id_match_m0;
+  logic                                       merge_line_forward_m0;
+  logic                                       merge_id_forward_m0;
+  logic          [        OP_W-1:0]           merge_line_match_op_m0;
+  logic          [        OP_W-1:0]           merge_id_match_op_m0;
+
+  // merge stage 1
+  logic                                       merge_valid_m1_q;
+  logic          [        OP_W-1:0]           merge_op_m1_q;
+  smie_op_kind_e                              merge_kind_m1_q;
+  logic          [       SRC_W-1:0]           merge_src_m1_q;
+  logic          [       TRK_W-1:0]           merge_trk_m1_q;
+  logic          [      SLOT_W-1:0]           merge_slot_m1_q;
+  logic          [      LINE_W-1:0]           merge_line_m1_q;
+  logic          [    ID_KEY_W-1:0]           merge_id_key_m1_q;
+  logic                                       merge_id_linked_m1_q;
+  logic                                       merge_refuse_m0;
+  smie_list_t                                 merge_list_m0;
+  smie_list_t                                 merge_list_m1_q;
+  logic          [LIST_INDEX_W-1:0]           merge_index_m1_q;
+  logic                                       merge_hazard_pred_valid_m1_q;
+  logic          [        OP_W-1:0]           merge_hazard_pred_m1_q;
+  logic                                       merge_id_pred_valid_m1_q;
+  logic          [        OP_W-1:0]           merge_id_pred_m1_q;
+  logic                                       merge_refuse_m1;
+  logic                                       merge_refuse_m1_q;
+  smie_list_t                                 merge_list_m1;
   logic                                       merge_hazard_wait_m1;
   logic                                       merge_id_wait_m1;
-  logic                                       merge_refuse_m1;
+  logic                                       merge_id_same_list_m1;
+  logic                                       merge_id_pending_m1;
+  logic                                       merge_append_m1;
+  logic                                       merge_pending_m1;
+  logic          [     NUM_OPS-1:0]           merge_vec_m1;
 
-  // completion stages
-  logic          [  NUM_CPL-1:0]              cpl_valid_c1_q;
-  logic          [  NUM_CPL-1:0][   OP_W-1:0] cpl_op_c1_q;
-  logic          [  NUM_OPS-1:0]              cpl_vec_c1;
-  logic          [  NUM_CPL-1:0]              hazard_wake_valid_c2_q;
-  logic          [  NUM_CPL-1:0][   OP_W-1:0] hazard_wake_op_c2_q;
-  logic          [  NUM_OPS-1:0]              hazard_wake_vec_c2;
+  // completions, registered, refusals looped back from g1
+  logic          [     NUM_CPL-1:0]           cpl_valid_c1_q;
+  logic          [     NUM_CPL-1:0][OP_W-1:0] cpl_op_c1_q;
+  logic          [     NUM_OPS-1:0]           cpl_vec_c1;
+  logic          [     NUM_OPS-1:0]           hazard_clear_c1;
 
-  // pick and grant stages
+  // grant stages
   logic                                       pick_valid_g0;
-  logic          [  QUEUE_W-1:0]              pick_queue_g0;
-  logic          [     OP_W-1:0]              pick_op_g0;
-  logic          [  NUM_OPS-1:0]              pick_vec_g0;
+  logic          [        OP_W-1:0]           pick_op_g0;
+  logic          [     NUM_OPS-1:0]           pick_vec_g0;
   logic                                       grant_valid_g1_q;
   logic                                       grant_refuse_g1_q;
-  logic          [     OP_W-1:0]              grant_op_g1_q;
-  logic                                       id_wake_valid_g1_q;
-  logic          [     OP_W-1:0]              id_wake_op_g1_q;
-  logic          [  NUM_OPS-1:0]              id_wake_vec_g1;
+  logic          [        OP_W-1:0]           grant_op_g1_q;
+  logic          [LIST_INDEX_W-1:0]           pick_index_g0;
+  logic          [LIST_INDEX_W-1:0]           grant_index_g1_q;
+  logic          [     NUM_OPS-1:0]           id_clear_g1;
   smie_ctx_t                                  grant_ctx_g1;
-  logic          [   SLOT_W-1:0]              grant_slot_g1;
+  logic          [      SLOT_W-1:0]           grant_slot_g1;
 
-  // queue wakes
-  logic          [NUM_WAKES-1:0]              wake_valid;
-  logic          [NUM_WAKES-1:0]              wake_is_id;
-  logic          [NUM_WAKES-1:0][   OP_W-1:0] wake_op;
-  logic          [NUM_WAKES-1:0][QUEUE_W-1:0] wake_queue;
+  // wake stages
+  logic                                       wake_fast_valid_w0;
+  logic          [        OP_W-1:0]           wake_fast_op_w0;
+  logic          [     NUM_OPS-1:0]           wake_fast_vec_w0;
+  logic                                       wake_valid_w1_q;
+  logic          [        OP_W-1:0]           wake_op_w1_q;
+  logic                                       wake_valid_w2_q;
+  logic          [        OP_W-1:0]           wake_op_w2_q;
+  smie_list_t                                 wake_list_w2_q;
+  logic          [LIST_INDEX_W-1:0]           wake_index_w2_q;
+  logic          [     NUM_OPS-1:0]           id_clear_w1;
+  logic                                       id_release_g1;
+  logic                                       id_release_w1;
+  logic          [     NUM_OPS-1:0]           wake_vec_w2;
 
   // release query
-  logic          [   SLOT_W-1:0]              query_slot_q;
-  logic          [  NUM_OPS-1:0]              query_match;
+  logic          [      SLOT_W-1:0]           query_slot_q;
+  logic          [     NUM_OPS-1:0]           query_match;
+  logic                                       query_maint_match;
+
+  function automatic logic [NUM_OPS-1:0] op_bit_mask(int b);
+    logic [NUM_OPS-1:0] mask;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      mask[i] = ((i >> b) & 1) == 1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [OP_W-1:0] encode_op(logic [NUM_OPS-1:0] onehot);
+    logic [OP_W-1:0] op;
+    for (int b = 0; b < OP_W; b++) begin
+      op[b] = |(onehot & op_bit_mask(b));
+    end
+    return op;
+  endfunction
+
+  function automatic logic [NUM_OPS-1:0] decode_op(logic valid, logic [OP_W-1:0] op);
+    logic [NUM_OPS-1:0] vec;
+    vec = '0;
+    vec[op] = valid;
+    return vec;
+  endfunction
 
   // arrival clock
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,81 +213,125 @@ module smie_optable
       .optable_src_req_ready(optable_src_req_ready),
       .entry_valid_q        (entry_valid_q),
       .merge_valid_m1_q     (merge_valid_m1_q),
-      .merge_req_m1_q       (merge_req_m1_q),
       .merge_op_m1_q        (merge_op_m1_q),
+      .merge_valid_m0_q     (merge_valid_m0_q),
+      .merge_req_m0_q       (merge_req_m0_q),
+      .merge_op_m0_q        (merge_op_m0_q),
       .alloc_valid_q        (alloc_valid_q),
       .alloc_op_q           (alloc_op_q)
   );
 
-  // merge lookup against every live entry
-  // reads and writes queue apart, the channels are not ordered against each other
-  assign merge_queue_m1 = {
-    merge_req_m1_q.src, merge_req_m1_q.slot, op_needs_wq(merge_req_m1_q.kind)
+  // merge stage 0, compare with the line and id tails
+  assign merge_id_linked_m0 = op_is_upstream_write(
+      merge_req_m0_q.kind
+  ) || (merge_req_m0_q.kind == OP_READ);
+  assign merge_id_key_m0 = {
+    merge_req_m0_q.src, merge_req_m0_q.kind == OP_READ, merge_req_m0_q.axi_id
   };
-  assign merge_id_linked_m1 = op_is_upstream_write(
-      merge_req_m1_q.kind
-  ) || (merge_req_m1_q.kind == OP_READ);
-  assign merge_id_key_m1 = {
-    merge_req_m1_q.src, merge_req_m1_q.kind == OP_READ, merge_req_m1_q.axi_id
-  };
-  assign merge_refuse_m1 = keystore_optable_slot_closing[merge_req_m1_q.slot];
-
-  always_comb begin
-    merge_vec_m1 = '0;
-    merge_vec_m1[merge_op_m1_q] = merge_valid_m1_q;
-  end
 
   always_comb begin
     for (int i = 0; i < NUM_OPS; i++) begin
-      merge_line_match_m1[i] = merge_valid_m1_q && entry_line_tail_q[i] && entry_valid_q[i] &&
-          (entry_line_q[i] == merge_req_m1_q.line);
-      merge_id_match_m1[i] = entry_id_tail_q[i] && (entry_id_key_q[i] == merge_id_key_m1);
+      merge_line_match_m0[i] = entry_valid_q[i] && entry_line_tail_q[i] && !cpl_vec_c1[i] &&
+          (entry_line_q[i] == merge_req_m0_q.line);
+      merge_id_match_m0[i] = entry_id_tail_q[i] && (entry_id_key_q[i] == merge_id_key_m0);
     end
   end
 
-  // a predecessor completing or picked in this cycle no longer blocks
-  always_comb begin
-    merge_hazard_link_m1 = '0;
-    merge_id_link_m1     = '0;
-    if (merge_valid_m1_q) begin
-      merge_hazard_link_m1 = merge_line_match_m1 & ~cpl_vec_c1;
-      if (merge_id_linked_m1) begin
-        for (int i = 0; i < NUM_OPS; i++) begin
-          // a same-queue predecessor is already ahead in queue order
-          merge_id_link_m1[i] = merge_id_match_m1[i] && !pick_vec_g0[i] &&
-              (entry_slot_q[i] != merge_req_m1_q.slot);
-        end
-      end
-    end
-  end
+  // an arrival one stage ahead is younger than every tail of the table
+  assign merge_line_forward_m0 = merge_valid_m1_q && (merge_line_m1_q == merge_req_m0_q.line);
+  assign merge_id_forward_m0 = merge_valid_m1_q && merge_id_linked_m1_q &&
+      (merge_id_key_m1_q == merge_id_key_m0);
+  assign merge_line_match_op_m0 = encode_op(merge_line_match_m0);
+  assign merge_id_match_op_m0 = encode_op(merge_id_match_m0);
 
-  assign merge_hazard_wait_m1 = |merge_hazard_link_m1;
-  assign merge_id_wait_m1     = |merge_id_link_m1;
-
-  // entry fields
-  always_ff @(posedge clk) begin
-    if (merge_valid_m1_q) begin
-      entry_line_q[merge_op_m1_q] <= merge_req_m1_q.line;
-      entry_src_q[merge_op_m1_q] <= merge_req_m1_q.src;
-      entry_trk_q[merge_op_m1_q] <= merge_req_m1_q.trk;
-      entry_slot_q[merge_op_m1_q] <= merge_req_m1_q.slot;
-      entry_kind_q[merge_op_m1_q] <= merge_req_m1_q.kind;
-      entry_id_key_q[merge_op_m1_q] <= merge_id_key_m1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_valid_m1_q <= 1'b0;
+    end else begin
+      merge_valid_m1_q <= merge_valid_m0_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_OPS; i++) begin
-      if (merge_hazard_link_m1[i]) begin
-        entry_hazard_succ_q[i] <= merge_op_m1_q;
-      end
-      if (merge_id_link_m1[i]) begin
-        entry_id_succ_q[i] <= merge_op_m1_q;
+    if (merge_valid_m0_q) begin
+      merge_op_m1_q <= merge_op_m0_q;
+      merge_kind_m1_q <= merge_req_m0_q.kind;
+      merge_src_m1_q <= merge_req_m0_q.src;
+      merge_trk_m1_q <= merge_req_m0_q.trk;
+      merge_slot_m1_q <= merge_req_m0_q.slot;
+      merge_line_m1_q <= merge_req_m0_q.line;
+      merge_id_key_m1_q <= merge_id_key_m0;
+      merge_id_linked_m1_q <= merge_id_linked_m0;
+      merge_refuse_m1_q <= merge_refuse_m0;
+      merge_list_m1_q <= merge_list_m0;
+      merge_index_m1_q <= list_index(merge_list_m0);
+      merge_hazard_pred_valid_m1_q <= merge_line_forward_m0 || (|merge_line_match_m0);
+      merge_hazard_pred_m1_q <= merge_line_forward_m0 ? merge_op_m1_q : merge_line_match_op_m0;
+      merge_id_pred_valid_m1_q <= merge_id_linked_m0 &&
+          (merge_id_forward_m0 || (|merge_id_match_m0));
+      merge_id_pred_m1_q <= merge_id_forward_m0 ? merge_op_m1_q : merge_id_match_op_m0;
+    end
+  end
+
+  // the refused mark and the list, one cycle after the arrival is accepted
+  assign merge_refuse_m0 = keystore_optable_slot_closing[merge_req_m0_q.slot];
+  assign merge_list_m0 = merge_refuse_m0 ? REFUSE_LIST_ID : '{
+          refuse: 1'b0,
+          class_index: op_class(merge_req_m0_q.kind),
+          src: merge_req_m0_q.src,
+          slot: merge_req_m0_q.slot
+      };
+
+  // merge stage 1, links from the registered state of the predecessors
+  assign merge_refuse_m1 = merge_refuse_m1_q;
+  assign merge_list_m1 = merge_list_m1_q;
+  assign merge_hazard_wait_m1 = merge_hazard_pred_valid_m1_q && !cpl_vec_c1[merge_hazard_pred_m1_q];
+  assign merge_id_same_list_m1 = entry_list_q[merge_id_pred_m1_q] == merge_list_m1;
+
+  // A same-list predecessor in w1 has released its successor already, so the new entry takes
+  // no link but goes through the wake stages behind it.
+  always_comb begin
+    merge_id_wait_m1    = 1'b0;
+    merge_id_pending_m1 = 1'b0;
+    if (merge_id_pred_valid_m1_q && !entry_granted_q[merge_id_pred_m1_q]) begin
+      if (!merge_id_same_list_m1) begin
+        merge_id_wait_m1 = 1'b1;
+      end else if (entry_queued_q[merge_id_pred_m1_q] ||
+                   (wake_valid_w2_q && (wake_op_w2_q == merge_id_pred_m1_q))) begin
+        merge_id_wait_m1 = 1'b0;
+      end else if (wake_valid_w1_q && (wake_op_w1_q == merge_id_pred_m1_q)) begin
+        merge_id_pending_m1 = 1'b1;
+      end else begin
+        merge_id_wait_m1 = 1'b1;
       end
     end
   end
 
-  // completions, registered, refusals looped back from the grant stage
+  assign merge_append_m1 = merge_valid_m1_q && !merge_hazard_wait_m1 && !merge_id_wait_m1 &&
+      !merge_id_pending_m1;
+  assign merge_pending_m1 = merge_valid_m1_q && !merge_hazard_wait_m1 && !merge_id_wait_m1 &&
+      merge_id_pending_m1;
+  assign merge_vec_m1 = decode_op(merge_valid_m1_q, merge_op_m1_q);
+
+  always_ff @(posedge clk) begin
+    if (merge_valid_m1_q) begin
+      entry_line_q[merge_op_m1_q]   <= merge_line_m1_q;
+      entry_src_q[merge_op_m1_q]    <= merge_src_m1_q;
+      entry_trk_q[merge_op_m1_q]    <= merge_trk_m1_q;
+      entry_slot_q[merge_op_m1_q]   <= merge_slot_m1_q;
+      entry_kind_q[merge_op_m1_q]   <= merge_kind_m1_q;
+      entry_id_key_q[merge_op_m1_q] <= merge_id_key_m1_q;
+      entry_list_q[merge_op_m1_q]   <= merge_list_m1;
+    end
+    if (merge_valid_m1_q && merge_hazard_wait_m1) begin
+      entry_hazard_succ_q[merge_hazard_pred_m1_q] <= merge_op_m1_q;
+    end
+    if (merge_valid_m1_q && merge_id_wait_m1) begin
+      entry_id_succ_q[merge_id_pred_m1_q] <= merge_op_m1_q;
+    end
+  end
+
+  // completions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid_c1_q <= '0;
@@ -253,83 +352,101 @@ module smie_optable
   end
 
   always_comb begin
-    cpl_vec_c1 = '0;
+    cpl_vec_c1      = '0;
+    hazard_clear_c1 = '0;
     for (int k = 0; k < NUM_CPL; k++) begin
-      if (cpl_valid_c1_q[k]) begin
-        cpl_vec_c1[cpl_op_c1_q[k]] = 1'b1;
-      end
+      cpl_vec_c1 |= decode_op(cpl_valid_c1_q[k], cpl_op_c1_q[k]);
+      hazard_clear_c1 |= decode_op(
+          cpl_valid_c1_q[k] && entry_hazard_succ_valid_q[cpl_op_c1_q[k]],
+          entry_hazard_succ_q[cpl_op_c1_q[k]]
+      );
     end
   end
 
-  // hazard successor wake, one cycle after the completion
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hazard_wake_valid_c2_q <= '0;
-    end else begin
-      for (int k = 0; k < NUM_CPL; k++) begin
-        hazard_wake_valid_c2_q[k] <= cpl_valid_c1_q[k] && entry_hazard_succ_valid_q[cpl_op_c1_q[k]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_CPL; k++) begin
-      hazard_wake_op_c2_q[k] <= entry_hazard_succ_q[cpl_op_c1_q[k]];
-    end
-  end
-
-  always_comb begin
-    hazard_wake_vec_c2 = '0;
-    for (int k = 0; k < NUM_CPL; k++) begin
-      if (hazard_wake_valid_c2_q[k]) begin
-        hazard_wake_vec_c2[hazard_wake_op_c2_q[k]] = 1'b1;
-      end
-    end
-  end
-
-  // pick
+  // grant stage g0
   assign pick_valid_g0 = arb_optable_pick_valid;
-  assign pick_queue_g0 = {arb_optable_pick_src, arb_optable_pick_slot, arb_optable_pick_channel};
+  assign pick_index_g0 = list_index(arb_optable_pick_list);
+  assign pick_vec_g0   = decode_op(pick_valid_g0, pick_op_g0);
 
-  always_comb begin
-    pick_vec_g0 = '0;
-    pick_vec_g0[pick_op_g0] = pick_valid_g0;
-  end
+  smie_optable_lists u_lists (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wake_append_valid_w2 (wake_valid_w2_q),
+      .wake_append_op_w2    (wake_op_w2_q),
+      .wake_append_index_w2 (wake_index_w2_q),
+      .merge_append_valid_m1(merge_append_m1),
+      .merge_append_op_m1   (merge_op_m1_q),
+      .merge_append_index_m1(merge_index_m1_q),
+      .pick_index_g0        (pick_index_g0),
+      .pick_op_g0           (pick_op_g0),
+      .grant_valid_g1_q     (grant_valid_g1_q),
+      .grant_op_g1_q        (grant_op_g1_q),
+      .grant_index_g1_q     (grant_index_g1_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_valid_g1_q   <= 1'b0;
-      id_wake_valid_g1_q <= 1'b0;
+      grant_valid_g1_q <= 1'b0;
     end else begin
-      grant_valid_g1_q   <= pick_valid_g0;
-      id_wake_valid_g1_q <= pick_valid_g0 && entry_id_succ_valid_q[pick_op_g0];
+      grant_valid_g1_q <= pick_valid_g0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_valid_g0) begin
       grant_op_g1_q     <= pick_op_g0;
+      grant_index_g1_q  <= pick_index_g0;
       grant_refuse_g1_q <= arb_optable_pick_refuse;
-      id_wake_op_g1_q   <= entry_id_succ_q[pick_op_g0];
     end
   end
 
-  always_comb begin
-    id_wake_vec_g1 = '0;
-    id_wake_vec_g1[id_wake_op_g1_q] = id_wake_valid_g1_q;
-  end
+  // g1 releases an id successor of another list
+  assign id_release_g1 = grant_valid_g1_q && entry_id_succ_valid_q[grant_op_g1_q] &&
+      !entry_id_append_q[entry_id_succ_q[grant_op_g1_q]];
+  assign id_clear_g1 = decode_op(id_release_g1, entry_id_succ_q[grant_op_g1_q]);
 
-  // entry flags
-  assign entry_hazard_wait_next = entry_hazard_wait_q & ~hazard_wake_vec_c2;
-  assign entry_id_wait_next     = entry_id_wait_q & ~id_wake_vec_g1;
+  // w1 releases an id successor of the same list, which w0 takes next unless it also waits
+  // for a hazard
+  assign wake_fast_op_w0 = entry_id_succ_q[wake_op_w1_q];
+  assign id_release_w1 = wake_valid_w1_q && entry_id_succ_valid_q[wake_op_w1_q] &&
+      entry_id_append_q[wake_fast_op_w0];
+  assign id_clear_w1 = decode_op(id_release_w1, wake_fast_op_w0);
+  assign wake_fast_valid_w0 = id_release_w1 && !entry_hazard_wait_q[wake_fast_op_w0];
+  assign wake_fast_vec_w0 = decode_op(wake_fast_valid_w0, wake_fast_op_w0);
+  assign wake_vec_w2 = decode_op(wake_valid_w2_q, wake_op_w2_q);
+
+  // waits, and the entries that become pending
+  assign entry_hazard_wait_next = entry_hazard_wait_q & ~hazard_clear_c1;
+  assign entry_id_wait_next = entry_id_wait_q & ~id_clear_g1 & ~id_clear_w1;
+  assign entry_pending_set = ((entry_hazard_wait_q | entry_id_wait_q) &
+      ~(entry_hazard_wait_next | entry_id_wait_next) & ~wake_fast_vec_w0) |
+      (merge_pending_m1 ? merge_vec_m1 : '0);
+
+  smie_optable_wake u_wake (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_pending_set (entry_pending_set),
+      .wake_fast_valid_w0(wake_fast_valid_w0),
+      .wake_fast_op_w0   (wake_fast_op_w0),
+      .entry_list_q      (entry_list_q),
+      .entry_pending_q   (entry_pending_q),
+      .wake_valid_w1_q   (wake_valid_w1_q),
+      .wake_op_w1_q      (wake_op_w1_q),
+      .wake_valid_w2_q   (wake_valid_w2_q),
+      .wake_op_w2_q      (wake_op_w2_q),
+      .wake_list_w2_q    (wake_list_w2_q),
+      .wake_index_w2_q   (wake_index_w2_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q             <= '0;
       entry_hazard_wait_q       <= '0;
       entry_id_wait_q           <= '0;
-      entry_refuse_q            <= '0;
+      entry_id_append_q         <= '0;
+      entry_queued_q            <= '0;
       entry_granted_q           <= '0;
+      entry_refuse_q            <= '0;
       entry_line_tail_q         <= '0;
       entry_id_tail_q           <= '0;
       entry_hazard_succ_valid_q <= '0;
@@ -340,77 +457,41 @@ module smie_optable
           (merge_hazard_wait_m1 ? merge_vec_m1 : '0);
       entry_id_wait_q <= (entry_id_wait_next & ~merge_vec_m1) |
           (merge_id_wait_m1 ? merge_vec_m1 : '0);
+      entry_id_append_q <= (entry_id_append_q & ~merge_vec_m1) |
+          (merge_id_wait_m1 && merge_id_same_list_m1 ? merge_vec_m1 : '0);
+      entry_queued_q <= (entry_queued_q & ~pick_vec_g0) | wake_vec_w2 |
+          (merge_append_m1 ? merge_vec_m1 : '0);
+      entry_granted_q <= (entry_granted_q & ~cpl_vec_c1) | pick_vec_g0;
       entry_refuse_q <= (entry_refuse_q & ~merge_vec_m1) | (merge_refuse_m1 ? merge_vec_m1 : '0);
-      entry_granted_q <= (entry_granted_q & ~merge_vec_m1) | pick_vec_g0;
-      entry_line_tail_q <= (entry_line_tail_q & ~cpl_vec_c1 & ~merge_line_match_m1) | merge_vec_m1;
-      entry_id_tail_q <= (entry_id_tail_q & ~pick_vec_g0 &
-          ~(merge_valid_m1_q && merge_id_linked_m1 ? merge_id_match_m1 : '0)) |
-          (merge_id_linked_m1 ? merge_vec_m1 : '0);
-      entry_hazard_succ_valid_q <= (entry_hazard_succ_valid_q & ~merge_vec_m1) |
-          merge_hazard_link_m1;
-      entry_id_succ_valid_q <= (entry_id_succ_valid_q & ~merge_vec_m1) | merge_id_link_m1;
+      entry_line_tail_q <= (entry_line_tail_q & ~cpl_vec_c1 & ~decode_op(
+          merge_valid_m1_q && merge_hazard_pred_valid_m1_q, merge_hazard_pred_m1_q
+      )) | merge_vec_m1;
+      entry_id_tail_q <= (entry_id_tail_q & ~pick_vec_g0 & ~decode_op(
+          merge_valid_m1_q && merge_id_pred_valid_m1_q, merge_id_pred_m1_q
+      )) | (merge_id_linked_m1_q ? merge_vec_m1 : '0);
+      entry_hazard_succ_valid_q <= (entry_hazard_succ_valid_q & ~cpl_vec_c1 & ~merge_vec_m1) |
+          decode_op(
+          merge_valid_m1_q && merge_hazard_wait_m1, merge_hazard_pred_m1_q
+      );
+      entry_id_succ_valid_q <= (entry_id_succ_valid_q & ~merge_vec_m1 & ~decode_op(
+          id_release_g1, grant_op_g1_q
+      ) & ~decode_op(
+          id_release_w1, wake_op_w1_q
+      )) | decode_op(
+          merge_valid_m1_q && merge_id_wait_m1, merge_id_pred_m1_q
+      );
     end
   end
 
-  // queues
-  always_comb begin
-    for (int k = 0; k < NUM_CPL; k++) begin
-      wake_valid[k] = hazard_wake_valid_c2_q[k];
-      wake_is_id[k] = 1'b0;
-      wake_op[k]    = hazard_wake_op_c2_q[k];
-    end
-    wake_valid[WAKE_ID] = id_wake_valid_g1_q;
-    wake_is_id[WAKE_ID] = 1'b1;
-    wake_op[WAKE_ID]    = id_wake_op_g1_q;
-    for (int k = 0; k < NUM_WAKES; k++) begin
-      wake_queue[k] = {
-        entry_src_q[wake_op[k]], entry_slot_q[wake_op[k]], op_needs_wq(entry_kind_q[wake_op[k]])
-      };
-    end
-  end
+  // appends, counted by the arbiter at the same edge
+  assign optable_arb_append_valid[LANE_WAKE]  = wake_valid_w2_q;
+  assign optable_arb_append_list[LANE_WAKE]   = wake_list_w2_q;
+  assign optable_arb_append_valid[LANE_MERGE] = merge_append_m1;
+  assign optable_arb_append_list[LANE_MERGE]  = merge_list_m1;
+  assign optable_arb_wback_stale              = search_optable_wback_stale;
 
-  smie_optable_queues u_queues (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .merge_valid_m1_q       (merge_valid_m1_q),
-      .merge_op_m1_q          (merge_op_m1_q),
-      .merge_queue_m1         (merge_queue_m1),
-      .merge_hazard_wait_m1   (merge_hazard_wait_m1),
-      .merge_id_wait_m1       (merge_id_wait_m1),
-      .merge_kind_m1          (merge_req_m1_q.kind),
-      .merge_refuse_m1        (merge_refuse_m1),
-      .pick_valid_g0          (pick_valid_g0),
-      .pick_queue_g0          (pick_queue_g0),
-      .pick_op_g0             (pick_op_g0),
-      .entry_hazard_wait_next (entry_hazard_wait_next),
-      .entry_id_wait_next     (entry_id_wait_next),
-      .entry_kind             (entry_kind_q),
-      .entry_refuse_q         (entry_refuse_q),
-      .wake_valid             (wake_valid),
-      .wake_is_id             (wake_is_id),
-      .wake_op                (wake_op),
-      .wake_queue             (wake_queue),
-      .entry_head_q           (entry_head_q),
-      .optable_arb_head_ready (optable_arb_head_ready),
-      .optable_arb_head_kind  (optable_arb_head_kind),
-      .optable_arb_head_refuse(queue_head_refuse)
-  );
-
-  // A slot has at most one correction job, so a stale flag per slot names its write-back. The
-  // flag is final before the write-back can become ready, because every write that sets it is
-  // ahead of the write-back in the line's order.
-  always_comb begin
-    optable_arb_head_refuse = queue_head_refuse;
-    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (search_optable_wback_stale[slot]
-          && (optable_arb_head_kind[SRC_MAINT][slot][CHANNEL_WRITE] == OP_WBACK)) begin
-        optable_arb_head_refuse[SRC_MAINT][slot][CHANNEL_WRITE] = 1'b1;
-      end
-    end
-  end
-
-  // grant stage, domain and generation sampled here
-  assign grant_slot_g1 = entry_slot_q[grant_op_g1_q];
+  // context with the domain and generation of this cycle
+  assign grant_slot_g1                        = entry_slot_q[grant_op_g1_q];
 
   always_comb begin
     grant_ctx_g1        = '0;
@@ -450,13 +531,18 @@ module smie_optable
     end
   end
 
+  // a maintenance line not yet merged would merge unmarked after a rebind
+  assign query_maint_match = src_optable_req_valid[SRC_MAINT] &&
+      (src_optable_req[SRC_MAINT].slot == query_slot_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_slot_q               <= '0;
       optable_keystore_slot_live <= 1'b0;
     end else begin
-      query_slot_q               <= keystore_optable_query_slot;
-      optable_keystore_slot_live <= |(query_match & entry_valid_q & ~entry_refuse_q);
+      query_slot_q <= keystore_optable_query_slot;
+      optable_keystore_slot_live <= (|(query_match & entry_valid_q & ~entry_refuse_q)) ||
+          query_maint_match;
     end
   end
 

@@ -11,11 +11,13 @@ module smie_optable_merge
 
     // entry state
     input logic [NUM_OPS-1:0] entry_valid_q,
+    input logic               merge_valid_m1_q,
+    input logic [   OP_W-1:0] merge_op_m1_q,
 
     // merged request
-    output logic                 merge_valid_m1_q,
-    output smie_req_t            merge_req_m1_q,
-    output logic      [OP_W-1:0] merge_op_m1_q,
+    output logic                 merge_valid_m0_q,
+    output smie_req_t            merge_req_m0_q,
+    output logic      [OP_W-1:0] merge_op_m0_q,
     output logic                 alloc_valid_q,
     output logic      [OP_W-1:0] alloc_op_q
 );
@@ -26,6 +28,7 @@ module smie_optable_merge
   logic arrival_take;
   logic [NUM_OPS-1:0] alloc_vec;
   logic [NUM_OPS-1:0] merge_vec;
+  logic [NUM_OPS-1:0] write_vec;
   logic [NUM_OPS-1:0] free_vec;
   logic [NUM_OPS-1:0] free_first;
   logic [OP_W-1:0] free_op;
@@ -82,10 +85,12 @@ module smie_optable_merge
     alloc_vec = '0;
     merge_vec = '0;
     alloc_vec[alloc_op_q] = alloc_valid_q;
-    merge_vec[merge_op_m1_q] = merge_valid_m1_q;
+    write_vec = '0;
+    merge_vec[merge_op_m0_q] = merge_valid_m0_q;
+    write_vec[merge_op_m1_q] = merge_valid_m1_q;
   end
 
-  assign free_vec = ~entry_valid_q & ~alloc_vec & ~merge_vec;
+  assign free_vec = ~entry_valid_q & ~alloc_vec & ~merge_vec & ~write_vec;
   // lowest free entry, from a log-depth prefix or rather than a carry chain
   always_comb begin
     logic [NUM_OPS-1:0] below;
@@ -117,16 +122,16 @@ module smie_optable_merge
   // merge register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_valid_m1_q <= 1'b0;
+      merge_valid_m0_q <= 1'b0;
     end else begin
-      merge_valid_m1_q <= arrival_take;
+      merge_valid_m0_q <= arrival_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (arrival_take) begin
-      merge_req_m1_q <= src_optable_req[arrival_src];
-      merge_op_m1_q  <= alloc_op_q;
+      merge_req_m0_q <= src_optable_req[arrival_src];
+      merge_op_m0_q  <= alloc_op_q;
     end
   end
 

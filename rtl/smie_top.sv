@@ -137,20 +137,14 @@ module smie_top
   logic [NUM_SRCS-1:0]                     src_optable_req_valid;
   smie_req_t [NUM_SRCS-1:0]                src_optable_req;
   logic [NUM_SRCS-1:0]                     optable_src_req_ready;
-  // one read and one write queue per source and slot
-  localparam int unsigned NUM_CHANNELS = 2;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready;
-  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse;
+  // ready lists between the op table and the arbiter
+  logic [1:0]                              optable_arb_append_valid;
+  smie_list_pkg::smie_list_t [1:0]         optable_arb_append_list;
+  logic [NUM_SLOTS-1:0]                    optable_arb_wback_stale;
   logic                                    arb_optable_pick_valid;
-  logic [SRC_W-1:0]                        arb_optable_pick_src;
+  smie_list_pkg::smie_list_t               arb_optable_pick_list;
   logic [SLOT_W-1:0]                       arb_optable_pick_slot;
-  logic                                    arb_optable_pick_channel;
   logic                                    arb_optable_pick_refuse;
-  // the pick kind is read by the bound checkers only
-  /* verilator lint_off UNUSEDSIGNAL */
-  smie_op_kind_e                           arb_optable_pick_kind;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    optable_tweak_grant_valid;
   smie_ctx_t                               optable_tweak_grant;
   logic                                    optable_refuse_valid;
@@ -451,13 +445,11 @@ module smie_top
     .keystore_optable_slot_domain (keystore_slot_domain),
     .keystore_optable_slot_gen    (keystore_slot_gen),
     .search_optable_wback_stale   (search_optable_wback_stale),
-    .optable_arb_head_ready       (optable_arb_head_ready),
-    .optable_arb_head_kind        (optable_arb_head_kind),
-    .optable_arb_head_refuse      (optable_arb_head_refuse),
+    .optable_arb_wback_stale      (optable_arb_wback_stale),
+    .optable_arb_append_valid     (optable_arb_append_valid),
+    .optable_arb_append_list      (optable_arb_append_list),
     .arb_optable_pick_valid       (arb_optable_pick_valid),
-    .arb_optable_pick_src         (arb_optable_pick_src),
-    .arb_optable_pick_slot        (arb_optable_pick_slot),
-    .arb_optable_pick_channel     (arb_optable_pick_channel),
+    .arb_optable_pick_list        (arb_optable_pick_list),
     .arb_optable_pick_refuse      (arb_optable_pick_refuse),
     .optable_tweak_grant_valid    (optable_tweak_grant_valid),
     .optable_tweak_grant          (optable_tweak_grant),
@@ -477,9 +469,9 @@ module smie_top
   smie_arb u_arb (
     .clk                      (clk),
     .rst_n                    (rst_core_n),
-    .optable_arb_head_ready   (optable_arb_head_ready),
-    .optable_arb_head_kind    (optable_arb_head_kind),
-    .optable_arb_head_refuse  (optable_arb_head_refuse),
+    .optable_arb_append_valid (optable_arb_append_valid),
+    .optable_arb_append_list  (optable_arb_append_list),
+    .optable_arb_wback_stale  (optable_arb_wback_stale),
     .keystore_arb_slot_usable (keystore_slot_usable),
     .keystore_arb_slot_hold   (keystore_slot_hold),
     .keystore_arb_slot_weight (keystore_slot_weight),
@@ -495,11 +487,9 @@ module smie_top
     .ingress_arb_bdone_valid  (ingress_top_bdone_valid),
     .ingress_arb_bdone_slot   (ingress_top_bdone_slot),
     .arb_optable_pick_valid   (arb_optable_pick_valid),
-    .arb_optable_pick_src     (arb_optable_pick_src),
+    .arb_optable_pick_list    (arb_optable_pick_list),
     .arb_optable_pick_slot    (arb_optable_pick_slot),
-    .arb_optable_pick_channel (arb_optable_pick_channel),
-    .arb_optable_pick_refuse  (arb_optable_pick_refuse),
-    .arb_optable_pick_kind    (arb_optable_pick_kind)
+    .arb_optable_pick_refuse  (arb_optable_pick_refuse)
   );
 
   // key store

@@ -2,77 +2,144 @@
 /* verilator lint_off SYNCASYNCNET */
 module smie_arb_chk
   import smie_pkg::*;
-#(
-    localparam int unsigned NUM_CHANNELS = 2
-) (
-    input logic                                                           clk,
-    input logic                                                           rst_n,
-    input logic                                                           arb_optable_pick_valid,
-    input logic          [    SRC_W-1:0]                                  arb_optable_pick_src,
-    input logic          [   SLOT_W-1:0]                                  arb_optable_pick_slot,
-    input logic                                                           arb_optable_pick_channel,
-    input logic                                                           arb_optable_pick_refuse,
-    input smie_op_kind_e                                                  arb_optable_pick_kind,
-    input logic          [ NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
-    input logic          [NUM_SLOTS-1:0]                                  keystore_arb_slot_usable,
-    input logic          [NUM_SLOTS-1:0]                                  keystore_arb_slot_hold,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   keystore_arb_slot_max_rd,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   keystore_arb_slot_max_wr,
-    input logic                                                           keystore_arb_tweak_block,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_rd_count_q,
-    input logic          [NUM_SLOTS-1:0][    CAP_W-1:0]                   cap_wr_count_q,
-    input logic          [          7:0]                                  credit_wq_q,
-    input logic          [          7:0]                                  credit_ar_q,
-    input logic          [          7:0]                                  credit_wtag_q,
-    input logic signed   [          2:0]                                  meter_q,
-    input logic          [NUM_PORTS-1:0]                                  ingress_arb_rdone_valid,
-    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0]                   ingress_arb_rdone_slot,
-    input logic          [NUM_PORTS-1:0]                                  ingress_arb_bdone_valid,
-    input logic          [NUM_PORTS-1:0][   SLOT_W-1:0]                   ingress_arb_bdone_slot
+  import smie_list_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    arb_optable_pick_valid,
+    input smie_list_t                              arb_optable_pick_list,
+    input logic                                    arb_optable_pick_refuse,
+    input logic        [          1:0]             optable_arb_append_valid,
+    input smie_list_t  [          1:0]             optable_arb_append_list,
+    input logic        [NUM_SLOTS-1:0]             optable_arb_wback_stale,
+    input logic        [NUM_SLOTS-1:0]             keystore_arb_slot_usable,
+    input logic        [NUM_SLOTS-1:0]             keystore_arb_slot_hold,
+    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] keystore_arb_slot_max_rd,
+    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] keystore_arb_slot_max_wr,
+    input logic                                    keystore_arb_tweak_block,
+    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] cap_rd_count_q,
+    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] cap_wr_count_q,
+    input logic        [          7:0]             credit_wq_q,
+    input logic        [          7:0]             credit_ar_q,
+    input logic        [          7:0]             credit_wtag_q,
+    input logic signed [          2:0]             meter_q,
+    input logic        [NUM_PORTS-1:0]             ingress_arb_rdone_valid,
+    input logic        [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_rdone_slot,
+    input logic        [NUM_PORTS-1:0]             ingress_arb_bdone_valid,
+    input logic        [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_bdone_slot
 );
 
-  logic pick_normal;
-  logic pick_capped;
-  logic [NUM_SLOTS-1:0] usable_prev_q;
-  logic [NUM_SLOTS-1:0] hold_prev_q;
-  logic tweak_block_prev_q;
+  logic          [LIST_COUNT_W-1:0]            queued_count_q     [NUM_LISTS];
+  logic          [LIST_INDEX_W-1:0]            pick_index;
+  logic          [LIST_INDEX_W-1:0]            append_index       [        2];
+  logic                                        pick_normal;
+  logic                                        pick_capped;
+  logic                                        pick_read;
+  smie_op_kind_e                               pick_kind;
+  logic          [   NUM_SLOTS-1:0]            usable_prev_q;
+  logic          [   NUM_SLOTS-1:0]            hold_prev_q;
+  logic          [   NUM_SLOTS-1:0]            stale_prev_q;
+  logic          [   NUM_SLOTS-1:0][CAP_W-1:0] max_rd_prev_q;
+  logic          [   NUM_SLOTS-1:0][CAP_W-1:0] max_wr_prev_q;
+  logic                                        tweak_block_prev_q;
+  logic                                        pick_empty;
+
+  assign pick_index = list_index(arb_optable_pick_list);
+  assign append_index[0] = list_index(optable_arb_append_list[0]);
+  assign append_index[1] = list_index(optable_arb_append_list[1]);
+  assign pick_kind = class_kind(
+      arb_optable_pick_list.class_index, arb_optable_pick_list.src == SRC_W'(SRC_MAINT)
+  );
+  assign pick_normal = arb_optable_pick_valid && !arb_optable_pick_refuse;
+  assign pick_read = pick_kind == OP_READ;
+  assign pick_capped = pick_normal && (arb_optable_pick_list.src != SRC_W'(SRC_MAINT)) &&
+      (pick_kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+
+  // queued entries of every list less the picks made, three updates per cycle in turn
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_count_q <= '{default: '0};
+    end else begin
+      logic [LIST_COUNT_W-1:0] count[3];
+      logic [LIST_INDEX_W-1:0] index[3];
+      logic                    up   [3];
+      logic                    down [3];
+      index[0] = append_index[0];
+      index[1] = append_index[1];
+      index[2] = pick_index;
+      up[0] = optable_arb_append_valid[0];
+      up[1] = optable_arb_append_valid[1];
+      up[2] = 1'b0;
+      down[0] = 1'b0;
+      down[1] = 1'b0;
+      down[2] = arb_optable_pick_valid;
+      for (int e = 0; e < 3; e++) begin
+        count[e] = queued_count_q[index[e]];
+        for (int f = 0; f < e; f++) begin
+          if (index[f] == index[e]) begin
+            count[e] = count[f];
+          end
+        end
+        count[e] = count[e] + LIST_COUNT_W'(up[e]) - LIST_COUNT_W'(down[e]);
+      end
+      for (int e = 0; e < 3; e++) begin
+        if (up[e] || down[e]) begin
+          queued_count_q[index[e]] <= count[e];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usable_prev_q      <= '0;
       hold_prev_q        <= '0;
+      stale_prev_q       <= '0;
+      max_rd_prev_q      <= '0;
+      max_wr_prev_q      <= '0;
       tweak_block_prev_q <= 1'b0;
     end else begin
       usable_prev_q      <= keystore_arb_slot_usable;
       hold_prev_q        <= keystore_arb_slot_hold;
+      stale_prev_q       <= optable_arb_wback_stale;
+      max_rd_prev_q      <= keystore_arb_slot_max_rd;
+      max_wr_prev_q      <= keystore_arb_slot_max_wr;
       tweak_block_prev_q <= keystore_arb_tweak_block;
     end
   end
 
-  assign pick_normal = arb_optable_pick_valid && !arb_optable_pick_refuse;
-  assign pick_capped = pick_normal && (arb_optable_pick_src != SRC_W'(SRC_MAINT)) &&
-      (arb_optable_pick_kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+  // no pick of an empty list
+  assign pick_empty = queued_count_q[pick_index] == '0;
 
-  // credits stay within the fifo depths
-  a_credit_wq :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_wq_q <= 8'(WQ_DEPTH));
+  a_pick_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_optable_pick_valid |-> !pick_empty);
 
-  a_credit_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_ar_q <= 8'd16);
+  a_pick_refusal_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_optable_pick_valid && arb_optable_pick_list.refuse |-> arb_optable_pick_refuse);
 
-  a_credit_wtag :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_wtag_q <= 8'd16);
+  // a stale write-back is never picked as normal
+  a_wback_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_normal && arb_optable_pick_list.class_index == CLASS_WBACK |->
+        !stale_prev_q[arb_optable_pick_list.slot]);
 
-  // caps hold at every counted pick
+  // a normal pick saw its slot usable, unheld and the tweak pipeline open
+  a_pick_gates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_normal |-> usable_prev_q[arb_optable_pick_list.slot] &&
+        !hold_prev_q[arb_optable_pick_list.slot] && !tweak_block_prev_q);
+
+  // caps hold at every counted pick, against the cap in force at the pick
   a_cap_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_capped && arb_optable_pick_kind == OP_READ |->
-        cap_rd_count_q[arb_optable_pick_slot] < keystore_arb_slot_max_rd[arb_optable_pick_slot]);
+    pick_capped && pick_read |->
+        cap_rd_count_q[arb_optable_pick_list.slot] < max_rd_prev_q[arb_optable_pick_list.slot]);
 
   a_cap_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_capped && arb_optable_pick_kind != OP_READ |->
-        cap_wr_count_q[arb_optable_pick_slot] < keystore_arb_slot_max_wr[arb_optable_pick_slot]);
+    pick_capped && !pick_read |->
+        cap_wr_count_q[arb_optable_pick_list.slot] < max_wr_prev_q[arb_optable_pick_list.slot]);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_done
     a_rdone_counted :
@@ -84,26 +151,19 @@ module smie_arb_chk
       ingress_arb_bdone_valid[p] |-> cap_wr_count_q[ingress_arb_bdone_slot[p]] != '0);
   end
 
+  // credits stay within the fifo depths
+  a_credit_wq :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_wq_q <= 8'(WQ_DEPTH));
+
+  a_credit_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ar_q <= 8'd16);
+
+  a_credit_wtag :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_wtag_q <= 8'd16);
+
   // meter never overdrawn by more than one partial write
   a_meter :
   assert property (@(posedge clk) disable iff (!rst_n) meter_q >= -3'sd1);
-
-  // a normal pick saw its slot usable, unheld and the tweak pipeline open
-  a_pick_gates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_normal |-> usable_prev_q[arb_optable_pick_slot] && !hold_prev_q[arb_optable_pick_slot] &&
-        !tweak_block_prev_q);
-
-  // reads and writes are picked from their own queues
-  a_pick_channel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_optable_pick_valid |-> arb_optable_pick_channel == op_needs_wq(
-      arb_optable_pick_kind
-  ));
-  a_pick_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_optable_pick_valid |->
-        optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot][arb_optable_pick_channel]);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -2,31 +2,152 @@
 /* verilator lint_off SYNCASYNCNET */
 module smie_optable_chk
   import smie_pkg::*;
-#(
-    localparam int unsigned NUM_CHANNELS = 2
-) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic [ NUM_OPS-1:0]                                  entry_valid_q,
-    input logic [ NUM_OPS-1:0]                                  entry_hazard_wait_q,
-    input logic [ NUM_OPS-1:0]                                  entry_id_wait_q,
-    input logic [ NUM_OPS-1:0]                                  entry_granted_q,
-    input logic [ NUM_OPS-1:0]                                  entry_head_q,
-    input logic                                                 alloc_valid_q,
-    input logic [    OP_W-1:0]                                  alloc_op_q,
-    input logic                                                 merge_valid_m1_q,
-    input logic [    OP_W-1:0]                                  merge_op_m1_q,
-    input logic                                                 pick_valid_g0,
-    input logic [    OP_W-1:0]                                  pick_op_g0,
-    input logic [   SRC_W-1:0]                                  arb_optable_pick_src,
-    input logic [  SLOT_W-1:0]                                  arb_optable_pick_slot,
-    input logic                                                 arb_optable_pick_channel,
-    input logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready,
-    input logic [         3:0]                                  cpl_valid_c1_q,
-    input logic [         3:0][     OP_W-1:0]                   cpl_op_c1_q,
-    input logic [NUM_SRCS-1:0]                                  src_optable_req_valid,
-    input logic [NUM_SRCS-1:0]                                  optable_src_req_ready
+  import smie_list_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic       [ NUM_OPS-1:0]           entry_valid_q,
+    input logic       [ NUM_OPS-1:0]           entry_hazard_wait_q,
+    input logic       [ NUM_OPS-1:0]           entry_id_wait_q,
+    input logic       [ NUM_OPS-1:0]           entry_id_append_q,
+    input logic       [ NUM_OPS-1:0]           entry_pending_q,
+    input logic       [ NUM_OPS-1:0]           entry_pending_set,
+    input logic       [ NUM_OPS-1:0]           entry_queued_q,
+    input logic       [ NUM_OPS-1:0]           entry_granted_q,
+    input logic       [ NUM_OPS-1:0]           entry_line_tail_q,
+    input logic       [ NUM_OPS-1:0]           entry_id_tail_q,
+    input smie_list_t                          entry_list_q            [NUM_OPS],
+    input logic                                alloc_valid_q,
+    input logic       [    OP_W-1:0]           alloc_op_q,
+    input logic                                merge_valid_m1_q,
+    input logic       [    OP_W-1:0]           merge_op_m1_q,
+    input logic                                pick_valid_g0,
+    input logic       [    OP_W-1:0]           pick_op_g0,
+    input smie_list_t                          arb_optable_pick_list,
+    input logic                                wake_valid_w1_q,
+    input logic       [    OP_W-1:0]           wake_op_w1_q,
+    input logic                                wake_valid_w2_q,
+    input logic       [    OP_W-1:0]           wake_op_w2_q,
+    input smie_list_t                          wake_list_w2_q,
+    input logic                                wake_fast_valid_w0,
+    input logic       [    OP_W-1:0]           wake_fast_op_w0,
+    input logic                                grant_valid_g1_q,
+    input logic       [    OP_W-1:0]           grant_op_g1_q,
+    input logic       [         1:0]           optable_arb_append_valid,
+    input smie_list_t [         1:0]           optable_arb_append_list,
+    input logic       [         3:0]           cpl_valid_c1_q,
+    input logic       [         3:0][OP_W-1:0] cpl_op_c1_q,
+    input logic       [NUM_SRCS-1:0]           src_optable_req_valid,
+    input logic       [NUM_SRCS-1:0]           optable_src_req_ready
 );
+
+  logic [NUM_OPS-1:0] parked;
+  logic [NUM_OPS-1:0] waking;
+  logic [NUM_OPS-1:0] state_bad;
+  logic [LIST_COUNT_W-1:0] list_length_q[NUM_LISTS];
+  logic [LIST_INDEX_W-1:0] append_index[2];
+  logic [LIST_INDEX_W-1:0] pick_index;
+  logic [LIST_COUNT_W-1:0] list_total;
+  logic [LIST_COUNT_W-1:0] queued_total;
+
+  // every entry is in exactly one state, a free one in none
+  always_comb begin
+    parked = entry_hazard_wait_q | entry_id_wait_q;
+    waking = '0;
+    waking[wake_op_w1_q] = wake_valid_w1_q;
+    if (wake_valid_w2_q) begin
+      waking[wake_op_w2_q] = 1'b1;
+    end
+    for (int i = 0; i < NUM_OPS; i++) begin
+      logic [4:0] states;
+      states = {parked[i], entry_pending_q[i], waking[i], entry_queued_q[i], entry_granted_q[i]};
+      state_bad[i] = entry_valid_q[i] ? !$onehot(states) : (states != '0);
+    end
+  end
+
+  a_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) state_bad == '0);
+
+  a_w1_w2_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_valid_w1_q && wake_valid_w2_q |-> wake_op_w1_q != wake_op_w2_q);
+
+  // a wake lands on a parked entry and is not lost or repeated
+  a_pending_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entry_pending_set & (entry_pending_q | waking | entry_queued_q | entry_granted_q)) == '0);
+
+  a_fast_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_fast_valid_w0 |-> entry_valid_q[wake_fast_op_w0] && entry_id_wait_q[wake_fast_op_w0] &&
+        entry_id_append_q[wake_fast_op_w0] && !entry_pending_set[wake_fast_op_w0]);
+
+  a_append_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_valid_w2_q |-> wake_list_w2_q == entry_list_q[wake_op_w2_q]);
+
+  // list lengths follow the appends and the pops, and sum to the queued entries
+  assign append_index[0] = list_index(optable_arb_append_list[0]);
+  assign append_index[1] = list_index(optable_arb_append_list[1]);
+  assign pick_index = list_index(arb_optable_pick_list);
+
+  // three updates per cycle, applied in turn to one copy of the touched lengths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_length_q <= '{default: '0};
+      list_total    <= '0;
+    end else begin
+      logic [LIST_COUNT_W-1:0] length[3];
+      logic [LIST_INDEX_W-1:0] index [3];
+      logic                    up    [3];
+      logic                    down  [3];
+      index[0] = append_index[0];
+      index[1] = append_index[1];
+      index[2] = pick_index;
+      up[0] = optable_arb_append_valid[0];
+      up[1] = optable_arb_append_valid[1];
+      up[2] = 1'b0;
+      down[0] = 1'b0;
+      down[1] = 1'b0;
+      down[2] = pick_valid_g0;
+      for (int e = 0; e < 3; e++) begin
+        length[e] = list_length_q[index[e]];
+        for (int f = 0; f < e; f++) begin
+          if (index[f] == index[e]) begin
+            length[e] = length[f];
+          end
+        end
+        length[e] = length[e] + LIST_COUNT_W'(up[e]) - LIST_COUNT_W'(down[e]);
+      end
+      for (int e = 0; e < 3; e++) begin
+        if (up[e] || down[e]) begin
+          list_length_q[index[e]] <= length[e];
+        end
+      end
+      list_total <= list_total + LIST_COUNT_W'(up[0]) + LIST_COUNT_W'(up[1]) -
+          LIST_COUNT_W'(down[2]);
+    end
+  end
+
+  always_comb begin
+    queued_total = '0;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      queued_total = queued_total + LIST_COUNT_W'(entry_queued_q[i]);
+    end
+  end
+
+  a_list_lengths :
+  assert property (@(posedge clk) disable iff (!rst_n) list_total == queued_total);
+
+  // picks only of queued entries of the picked list
+  a_pick_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_g0 |-> entry_valid_q[pick_op_g0] && entry_queued_q[pick_op_g0] &&
+        (entry_list_q[pick_op_g0] == arb_optable_pick_list) && (list_length_q[pick_index] != '0));
+
+  a_pick_not_g1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_g0 && grant_valid_g1_q |-> pick_op_g0 != grant_op_g1_q);
 
   // allocation only of free entries
   a_alloc_free :
@@ -41,22 +162,6 @@ module smie_optable_chk
       src_optable_req_valid & optable_src_req_ready
   ));
 
-  // picks only of ready heads
-  a_pick_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_g0 |->
-        optable_arb_head_ready[arb_optable_pick_src][arb_optable_pick_slot][arb_optable_pick_channel]);
-
-  a_pick_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_g0 |-> entry_valid_q[pick_op_g0] && entry_head_q[pick_op_g0] &&
-        !entry_granted_q[pick_op_g0]);
-
-  // no pick ahead of a hazard or id predecessor
-  a_pick_unblocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_g0 |-> !entry_hazard_wait_q[pick_op_g0] && !entry_id_wait_q[pick_op_g0]);
-
   // every entry completes once, after its grant
   for (genvar k = 0; k < 4; k++) begin : g_cpl
     a_cpl_live :
@@ -70,10 +175,10 @@ module smie_optable_chk
     end
   end
 
-  // a waiting entry is live
-  a_wait_live :
+  // tails are live
+  a_tail_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((entry_hazard_wait_q | entry_id_wait_q | entry_head_q) & ~entry_valid_q) == '0);
+    ((entry_line_tail_q | entry_id_tail_q) & ~entry_valid_q) == '0);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -1,5 +1,6 @@
 module smie_optarb_tb;
   import smie_pkg::*;
+  import smie_list_pkg::*;
 
   import "DPI-C" function void smie_optarb_exit(input int code);
 
@@ -8,9 +9,10 @@ module smie_optarb_tb;
   localparam int unsigned WTAG_DEPTH = 16;
   localparam int unsigned METER_SLACK = 3;
   localparam int unsigned METER_WINDOW = 64;
-  localparam int unsigned NUM_CHANNELS = 2;
-  localparam int unsigned MERGE_TO_GRANT_MAX = 6;
-  localparam int unsigned CPL_TO_GRANT_MAX = 8;
+  localparam int unsigned MERGE_TO_GRANT_MAX = 8;
+  localparam int unsigned CPL_TO_GRANT_MAX = 11;
+  localparam int unsigned PICK_TO_GRANT = 3;
+  localparam int unsigned HIST_DEPTH = 8;
 
   // request record of the model
   typedef struct {
@@ -29,6 +31,7 @@ module smie_optarb_tb;
     bit            cpl_issued;
     bit            closing_first;
     bit            closing_second;
+    bit            ready_at_merge;
     longint        t_merge;
     longint        t_pick;
     longint        t_cpl;
@@ -65,15 +68,14 @@ module smie_optarb_tb;
   logic [NUM_SLOTS-1:0][CAP_W-1:0] slot_max_wr;
   logic tweak_block;
   logic [NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_ready;
-  smie_op_kind_e [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_kind;
-  logic [NUM_SRCS-1:0][NUM_SLOTS-1:0][NUM_CHANNELS-1:0] optable_arb_head_refuse;
+  logic [NUM_SLOTS-1:0] wback_stale;
+  logic [NUM_SLOTS-1:0] optable_arb_wback_stale;
+  logic [1:0] optable_arb_append_valid;
+  smie_list_t [1:0] optable_arb_append_list;
   logic arb_optable_pick_valid;
-  logic [SRC_W-1:0] arb_optable_pick_src;
+  smie_list_t arb_optable_pick_list;
   logic [SLOT_W-1:0] arb_optable_pick_slot;
-  logic arb_optable_pick_channel;
   logic arb_optable_pick_refuse;
-  smie_op_kind_e arb_optable_pick_kind;
   logic optable_tweak_grant_valid;
   smie_ctx_t optable_tweak_grant;
   logic optable_refuse_valid;
@@ -100,14 +102,12 @@ module smie_optarb_tb;
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
-      .search_optable_wback_stale   ('0),
-      .optable_arb_head_ready       (optable_arb_head_ready),
-      .optable_arb_head_kind        (optable_arb_head_kind),
-      .optable_arb_head_refuse      (optable_arb_head_refuse),
+      .search_optable_wback_stale   (wback_stale),
+      .optable_arb_wback_stale      (optable_arb_wback_stale),
+      .optable_arb_append_valid     (optable_arb_append_valid),
+      .optable_arb_append_list      (optable_arb_append_list),
       .arb_optable_pick_valid       (arb_optable_pick_valid),
-      .arb_optable_pick_src         (arb_optable_pick_src),
-      .arb_optable_pick_slot        (arb_optable_pick_slot),
-      .arb_optable_pick_channel     (arb_optable_pick_channel),
+      .arb_optable_pick_list        (arb_optable_pick_list),
       .arb_optable_pick_refuse      (arb_optable_pick_refuse),
       .optable_tweak_grant_valid    (optable_tweak_grant_valid),
       .optable_tweak_grant          (optable_tweak_grant),
@@ -126,9 +126,9 @@ module smie_optarb_tb;
   smie_arb u_arb (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .optable_arb_head_ready  (optable_arb_head_ready),
-      .optable_arb_head_kind   (optable_arb_head_kind),
-      .optable_arb_head_refuse (optable_arb_head_refuse),
+      .optable_arb_append_valid(optable_arb_append_valid),
+      .optable_arb_append_list (optable_arb_append_list),
+      .optable_arb_wback_stale (optable_arb_wback_stale),
       .keystore_arb_slot_usable(slot_usable),
       .keystore_arb_slot_hold  (slot_hold),
       .keystore_arb_slot_weight(slot_weight),
@@ -144,11 +144,9 @@ module smie_optarb_tb;
       .ingress_arb_bdone_valid (bdone_valid),
       .ingress_arb_bdone_slot  (bdone_slot),
       .arb_optable_pick_valid  (arb_optable_pick_valid),
-      .arb_optable_pick_src    (arb_optable_pick_src),
+      .arb_optable_pick_list   (arb_optable_pick_list),
       .arb_optable_pick_slot   (arb_optable_pick_slot),
-      .arb_optable_pick_channel(arb_optable_pick_channel),
-      .arb_optable_pick_refuse (arb_optable_pick_refuse),
-      .arb_optable_pick_kind   (arb_optable_pick_kind)
+      .arb_optable_pick_refuse (arb_optable_pick_refuse)
   );
 
   initial clk = 1'b0;
@@ -354,6 +352,7 @@ module smie_optarb_tb;
         reqs[id].t_merge = cycle;
         reqs[id].closing_first = slot_closing[reqs[id].slot];
         reqs[id].closing_second = slot_closing[reqs[id].slot];
+        reqs[id].ready_at_merge = ready_now(id);
         merged_now.push_back(id);
         line_live[reqs[id].line].push_back(id);
         live_count++;
@@ -384,6 +383,76 @@ module smie_optarb_tb;
 
   int usable_hist[$];
   bit usable_was[NUM_SLOTS][$];
+  bit stale_hist[HIST_DEPTH][NUM_SLOTS];
+  int max_rd_hist[HIST_DEPTH][NUM_SLOTS];
+  int max_wr_hist[HIST_DEPTH][NUM_SLOTS];
+
+  // slot state of the last cycles, index 0 is this cycle
+  task automatic sample_history();
+    for (int h = HIST_DEPTH - 1; h > 0; h--) begin
+      stale_hist[h]  = stale_hist[h-1];
+      max_rd_hist[h] = max_rd_hist[h-1];
+      max_wr_hist[h] = max_wr_hist[h-1];
+    end
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      stale_hist[0][t]  = wback_stale[t];
+      max_rd_hist[0][t] = int'(slot_max_rd[t]);
+      max_wr_hist[0][t] = int'(slot_max_wr[t]);
+    end
+  endtask
+
+  // a grant leaves PICK_TO_GRANT cycles after the arbiter's decision
+  function automatic int max_rd_at_pick(int slot);
+    return max_rd_hist[PICK_TO_GRANT][slot];
+  endfunction
+
+  function automatic int max_wr_at_pick(int slot);
+    return max_wr_hist[PICK_TO_GRANT][slot];
+  endfunction
+
+  // set in every cycle the decision can have sampled
+  function automatic bit stale_around_pick(int slot);
+    return stale_hist[PICK_TO_GRANT-1][slot] && stale_hist[PICK_TO_GRANT][slot] &&
+        stale_hist[PICK_TO_GRANT+1][slot];
+  endfunction
+
+  function automatic bit stale_any(int slot);
+    for (int h = 0; h < HIST_DEPTH; h++) begin
+      if (stale_hist[h][slot]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit same_list(req_t a, req_t b);
+    return a.src == b.src && a.slot == b.slot && op_class(a.kind) == op_class(b.kind);
+  endfunction
+
+  // no live same-line request in the last cycles and every older same-id request granted
+  function automatic bit ready_now(int id);
+    foreach (line_live[reqs[id].line][i]) begin
+      int other;
+      other = line_live[reqs[id].line][i];
+      if (other != id && reqs[other].seq < merge_seq - 1) return 1'b0;
+    end
+    foreach (recent_cpl[i]) begin
+      if (reqs[recent_cpl[i]].line == reqs[id].line) return 1'b0;
+    end
+    if (id_linked(reqs[id].kind)) begin
+      foreach (active[i]) begin
+        if (i != id && reqs[i].merged && !reqs[i].picked && reqs[i].src == reqs[id].src &&
+            id_linked(
+                reqs[i].kind
+            ) && id_channel(
+                reqs[i].kind
+            ) == id_channel(
+                reqs[id].kind
+            ) && reqs[i].axi_id == reqs[id].axi_id) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // grant and refusal outputs against the ordering rules
   task automatic check_grant(smie_ctx_t ctx, bit refused);
@@ -448,15 +517,16 @@ module smie_optarb_tb;
       end
     end
 
-    // queue order within source, slot and channel
-    foreach (active[i]) begin
-      if (reqs[i].merged && !reqs[i].picked && reqs[i].seq < r.seq && reqs[i].src == r.src &&
-          reqs[i].slot == r.slot && op_needs_wq(
-              reqs[i].kind
-          ) == op_needs_wq(
-              r.kind
-          )) begin
-        fail($sformatf("request %0d overtook request %0d of its queue", id, i));
+    // requests of one list that were ready at their merge keep their merge order
+    if (r.ready_at_merge && !r.closing_first && !r.closing_second) begin
+      foreach (active[i]) begin
+        if (reqs[i].merged && !reqs[i].picked && reqs[i].seq < r.seq &&
+            reqs[i].ready_at_merge && !reqs[i].closing_first && !reqs[i].closing_second &&
+            same_list(
+                reqs[i], r
+            )) begin
+          fail($sformatf("request %0d overtook request %0d of its list", id, i));
+        end
       end
     end
 
@@ -470,7 +540,9 @@ module smie_optarb_tb;
       end
     end
     if (refused) begin
-      if (!(r.closing_first || r.closing_second) && usable_all) begin
+      if (!(r.closing_first || r.closing_second) && usable_all && !(r.kind == OP_WBACK && stale_any(
+              r.slot
+          ))) begin
         fail($sformatf("request %0d refused on a usable slot", id));
       end
     end else begin
@@ -479,6 +551,9 @@ module smie_optarb_tb;
       end
       if (!usable_any) begin
         fail($sformatf("request %0d granted on an unusable slot", id));
+      end
+      if (r.kind == OP_WBACK && stale_around_pick(r.slot)) begin
+        fail($sformatf("stale write-back %0d granted", id));
       end
     end
 
@@ -505,16 +580,18 @@ module smie_optarb_tb;
     if (counted(r.src, r.kind)) begin
       if (r.kind == OP_READ) begin
         rd_out[r.slot]++;
-        if (rd_out[r.slot] > slot_max_rd[r.slot]) begin
+        if (rd_out[r.slot] > max_rd_at_pick(r.slot)) begin
           fail($sformatf(
-               "slot %0d has %0d reads out, cap %0d", r.slot, rd_out[r.slot], slot_max_rd[r.slot]));
+               "slot %0d has %0d reads out, cap %0d", r.slot, rd_out[r.slot], max_rd_at_pick(r.slot)
+               ));
         end
       end else begin
         wr_out[r.slot]++;
-        if (wr_out[r.slot] > slot_max_wr[r.slot]) begin
-          fail($sformatf(
-               "slot %0d has %0d writes out, cap %0d", r.slot, wr_out[r.slot], slot_max_wr[r.slot]
-               ));
+        if (wr_out[r.slot] > max_wr_at_pick(r.slot)) begin
+          fail(
+              $sformatf(
+              "slot %0d has %0d writes out, cap %0d", r.slot, wr_out[r.slot], max_wr_at_pick(r.slot)
+              ));
         end
       end
       done_due[r.src][r.kind!=OP_READ].push_back(cycle + $urandom_range(done_max, 1));
@@ -549,8 +626,13 @@ module smie_optarb_tb;
     end
   endtask
 
+  int recent_cpl[$];
+  longint recent_cpl_time[$];
+
   function automatic void complete(int id);
     int q[$];
+    recent_cpl.push_back(id);
+    recent_cpl_time.push_back(cycle);
     reqs[id].completed = 1'b1;
     reqs[id].t_cpl = cycle;
     op_owner[reqs[id].op] = -1;
@@ -661,6 +743,10 @@ module smie_optarb_tb;
         end
       end
     end
+    // a maintenance arrival not yet merged counts for its slot
+    if (pending[SRC_MAINT].size() > 0 && reqs[pending[SRC_MAINT][0]].slot == int'(query_slot)) begin
+      model_live = 1'b1;
+    end
     live_hist.push_back(model_live);
     live_ambiguous_hist.push_back(ambiguous);
     if (live_hist.size() > 6) begin
@@ -698,7 +784,12 @@ module smie_optarb_tb;
         usable_was[t].push_back(slot_usable[t]);
         if (usable_was[t].size() > 8) void'(usable_was[t].pop_front());
       end
+      sample_history();
       sample_closing_late();
+      while (recent_cpl_time.size() > 0 && recent_cpl_time[0] < cycle - 6) begin
+        void'(recent_cpl.pop_front());
+        void'(recent_cpl_time.pop_front());
+      end
       if (optable_tweak_grant_valid) check_grant(optable_tweak_grant, 1'b0);
       if (optable_refuse_valid) check_grant(optable_refuse, 1'b1);
       check_slot_live();
@@ -820,8 +911,11 @@ module smie_optarb_tb;
     query_slot = '0;
     tweak_block = 1'b0;
     slot_closing = '0;
+    wback_stale = '0;
+    recent_cpl.delete();
+    recent_cpl_time.delete();
     slot_usable = '1;
-    slot_hold = '0;
+    slot_hold   = '0;
     for (int t = 0; t < NUM_SLOTS; t++) begin
       slot_domain[t] = DOMAIN_W'(t % NUM_DOMAINS);
       slot_gen[t] = GEN_W'(t + 1);
@@ -894,7 +988,16 @@ module smie_optarb_tb;
         "refuse_rotation",
         "read_cap_reach",
         "wtag_last",
-        "id_channels"
+        "id_channels",
+        "p7_consecutive",
+        "p8_same_id_burst",
+        "four_cpl_merge",
+        "wake_at_pick",
+        "list_back_to_back",
+        "stale_wback",
+        "refusal_flood",
+        "cap_lowered",
+        "release_maint_wait"
     }
     :
     '{name};

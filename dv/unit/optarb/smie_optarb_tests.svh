@@ -567,6 +567,371 @@ task automatic test_id_channels();
   expect_order('{blocked_id, reads[0]}, "same id reads over two slots");
 endtask
 
+// count grants of one list in consecutive cycles
+function automatic int longest_run(int ids[$]);
+  longint times[$];
+  int run;
+  int best;
+  foreach (ids[i]) times.push_back(reqs[ids[i]].t_pick);
+  times.sort();
+  run  = 1;
+  best = (times.size() > 0) ? 1 : 0;
+  for (int i = 1; i < times.size(); i++) begin
+    run  = (times[i] == times[i-1] + 1) ? run + 1 : 1;
+    best = (run > best) ? run : best;
+  end
+  return best;
+endfunction
+
+// model counterexample P7: the second g0 pop of one list in consecutive cycles
+task automatic test_p7_consecutive();
+  int same [$];
+  int other[$];
+  cpl_min = 20;
+  cpl_max = 40;
+  slot_hold[1] = 1'b1;
+  for (int i = 0; i < 6; i++) begin
+    same.push_back(add_request(0, OP_WRITE, 1, 64'h7_0000 + i, 5));
+    other.push_back(add_request(0, OP_WRITE, 1, 64'h7_0100 + i, 16 + i));
+  end
+  run_cycles(60);
+  slot_hold[1] = 1'b0;
+  drain(3000);
+  expect_order(same, "same id writes of one list");
+  begin
+    int all[$];
+    all = {same, other};
+    $display("  p7_consecutive: longest run of consecutive grants %0d", longest_run(all));
+    if (longest_run(all) < 4) fail("one list not granted in consecutive cycles");
+  end
+endtask
+
+// model counterexample P8: same-id reads of one list merged back to back and with a gap
+task automatic test_p8_same_id_burst();
+  int burst [$];
+  int gapped[$];
+  cpl_min = 10;
+  cpl_max = 30;
+  for (int i = 0; i < 16; i++) begin
+    burst.push_back(add_request(0, OP_READ, 0, 64'h8_0000 + i, 3));
+  end
+  drain(3000);
+  expect_order(burst, "same id read burst");
+  for (int i = 0; i < 12; i++) begin
+    gapped.push_back(add_request(0, OP_READ, 0, 64'h8_0100 + i, 3));
+    run_cycles(2);
+  end
+  drain(3000);
+  expect_order(gapped, "same id reads with gaps");
+  // the same chain behind one hazard drains at one entry per cycle
+  begin
+    int head_id;
+    int chain[$];
+    cpl_min = 200;
+    cpl_max = 200;
+    head_id = add_request(1, OP_WRITE, 2, 64'h8_0200, 9);
+    step();
+    chain.push_back(add_request(0, OP_READ, 0, 64'h8_0200, 4));
+    for (int i = 1; i < 12; i++) chain.push_back(add_request(0, OP_READ, 0, 64'h8_0300 + i, 4));
+    run_cycles(60);
+    foreach (chain[i]) begin
+      if (reqs[chain[i]].picked) fail("same-id read overtook its parked predecessor");
+    end
+    complete_now(head_id);
+    cpl_min = 10;
+    cpl_max = 30;
+    drain(3000);
+    expect_order(chain, "same id chain behind a hazard");
+    $display("  p8_same_id_burst: chain of %0d granted in %0d cycles", chain.size(),
+             reqs[chain[chain.size()-1]].t_pick - reqs[chain[0]].t_pick);
+    if (reqs[chain[chain.size()-1]].t_pick - reqs[chain[0]].t_pick > 2 * chain.size())
+      fail("same-id chain drained slower than one entry per two cycles");
+  end
+endtask
+
+// four completions, a merge and a pick on one list in one cycle
+task automatic test_four_cpl_merge();
+  int preds[4];
+  int parked[4];
+  int stream[$];
+  int hits;
+  int all_four;
+  cpl_min = 400;
+  cpl_max = 400;
+  hits = 0;
+  all_four = 0;
+  slot_usable[40] = 1'b0;
+  // predecessors on four lines, one per completion path
+  preds[0] = add_request(2, OP_READ, 5, 64'h9_0000, 1);
+  preds[1] = add_request(2, OP_WRITE, 5, 64'h9_0001, 2);
+  preds[2] = add_request(3, OP_PWRITE, 6, 64'h9_0002, 3);
+  preds[3] = add_request(3, OP_WRITE, 6, 64'h9_0003, 4);
+  run_cycles(30);
+  // the fourth line gets a refusal behind its write
+  begin
+    int refusal;
+    refusal = add_request(2, OP_READ, 40, 64'h9_0003, 7);
+    run_cycles(10);
+    for (int k = 0; k < 4; k++) parked[k] = add_request(1, OP_READ, 3, 64'h9_0000 + k, 10 + k);
+    run_cycles(20);
+    foreach (parked[k]) if (reqs[parked[k]].picked) fail("parked read granted early");
+    // release the write behind the refusal, then time the other three to the refusal
+    complete_now(preds[3]);
+    for (int i = 0; i < 40 && !reqs[refusal].picked; i++) begin
+      if (arb_optable_pick_valid && arb_optable_pick_refuse) begin
+        for (int k = 0; k < 3; k++) begin
+          for (int p = 0; p < NUM_CPL_PORTS; p++) begin
+            foreach (cpl_req[p][j]) begin
+              if (cpl_req[p][j] == preds[k]) cpl_due[p][j] = cycle + 1;
+            end
+          end
+        end
+      end
+      stream.push_back(add_request(1, OP_READ, 3, 64'h9_1000 + i, 32 + i % 32));
+      step();
+      if (u_optable.cpl_valid_c1_q == 4'b1111) begin
+        all_four++;
+        if (u_optable.merge_valid_m1_q && u_optable.grant_valid_g1_q) hits++;
+      end
+    end
+  end
+  for (int i = 0; i < 40; i++) begin
+    stream.push_back(add_request(1, OP_READ, 3, 64'h9_2000 + i, 32 + i % 32));
+    step();
+    if (u_optable.cpl_valid_c1_q == 4'b1111) all_four++;
+  end
+  cpl_min = 5;
+  cpl_max = 20;
+  drain(5000);
+  $display("  four_cpl_merge: %0d cycles with four completions, %0d with a merge and a pop beside",
+           all_four, hits);
+  if (all_four == 0) fail("four completions never met in one cycle");
+endtask
+
+// a wake appends to a list in the cycle its only entry is popped
+task automatic test_wake_at_pick();
+  int hits;
+  hits = 0;
+  for (int offset = 0; offset < 8; offset++) begin
+    int pred;
+    int first;
+    int second;
+    cpl_min = 1000;
+    cpl_max = 1000;
+    pred = add_request(0, OP_WRITE, 7, 64'hA_0000 + 16 * offset, 1);
+    run_cycles(15);
+    cpl_min = 5;
+    cpl_max = 5;
+    second  = add_request(2, OP_READ, 4, 64'hA_0000 + 16 * offset, 2);
+    run_cycles(8);
+    // the ready read is popped about as long after its arrival as the parked one takes to
+    // append after its predecessor completes
+    first = add_request(2, OP_READ, 4, 64'hA_0001 + 16 * offset, 3 + offset);
+    run_cycles(offset);
+    complete_now(pred);
+    for (int i = 0; i < 30; i++) begin
+      step();
+      if (u_optable.wake_valid_w2_q && u_optable.grant_valid_g1_q &&
+          (u_optable.wake_index_w2_q == u_optable.grant_index_g1_q)) begin
+        hits++;
+      end
+    end
+    drain(500);
+    if (!reqs[first].picked || !reqs[second].picked) fail("read of the list not granted");
+  end
+  $display("  wake_at_pick: %0d appends beside a pop of the same list", hits);
+  if (hits == 0) fail("no append met a pop of its list");
+endtask
+
+// the initializer's single list takes a grant in consecutive cycles
+task automatic test_list_back_to_back();
+  int ids[$];
+  credit_rate = 1;
+  cpl_min = 5;
+  cpl_max = 10;
+  slot_hold[9] = 1'b1;
+  trk_share = 1'b1;
+  for (int i = 0; i < 40; i++) ids.push_back(add_request(SRC_MAINT, OP_INIT, 9, 64'hB_0000 + i, 0));
+  run_cycles(60);
+  slot_hold[9] = 1'b0;
+  drain(3000);
+  expect_order(ids, "init lines");
+  $display("  list_back_to_back: %0d lines in %0d cycles, longest run %0d", ids.size(),
+           reqs[ids[ids.size()-1]].t_pick - reqs[ids[0]].t_pick + 1, longest_run(ids));
+  if (reqs[ids[ids.size()-1]].t_pick - reqs[ids[0]].t_pick + 1 > 50)
+    fail("one list granted below 0.8 lines per cycle");
+endtask
+
+// a stale write-back is refused, and one made stale around its pick is never granted stale
+task automatic test_stale_wback();
+  int stale_id;
+  int fresh_id;
+  int refused;
+  int granted;
+  wback_stale[12] = 1'b1;
+  stale_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0000, 0);
+  wait_picked(stale_id, 100);
+  if (!reqs[stale_id].refused) fail("stale write-back granted");
+  wback_stale[12] = 1'b0;
+  fresh_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0001, 0);
+  wait_picked(fresh_id, 100);
+  if (reqs[fresh_id].refused) fail("write-back refused without a stale bit");
+  // toggle the bit while write-backs pass
+  refused = 0;
+  granted = 0;
+  for (int i = 0; i < 40; i++) begin
+    int id;
+    id = add_request(SRC_MAINT, OP_WBACK, 13, 64'hC_0100 + i, 0);
+    for (int j = 0; j < 12 && !reqs[id].picked; j++) begin
+      wback_stale[13] = $urandom_range(1);
+      step();
+    end
+    wait_picked(id, 50);
+    if (reqs[id].refused) refused++;
+    else granted++;
+  end
+  wback_stale = '0;
+  drain(2000);
+  $display("  stale_wback: %0d refused, %0d granted while the bit toggled", refused, granted);
+  if (refused == 0 || granted == 0) fail("toggling stale bit gave only one outcome");
+endtask
+
+// refusal floods beside a release and beside normal traffic
+task automatic test_refusal_flood();
+  int write_id;
+  int held_id;
+  longint normal_before[NUM_SRCS];
+  longint normal_after;
+  cpl_min = 10;
+  cpl_max = 30;
+  done_max = 10;
+  credit_rate = 1;
+  trk_share = 1'b1;
+  query_slot = SLOT_W'(20);
+  // an unmarked read of slot 20 parked behind a write of slot 7
+  write_id = add_request(1, OP_WRITE, 7, 64'hD_0000, 1);
+  step();
+  held_id = add_request(1, OP_READ, 20, 64'hD_0000, 2);
+  wait_picked(write_id, 50);
+  delay_completion(write_id, 300);
+  run_cycles(10);
+  slot_closing[20] = 1'b1;
+  slot_usable[20] = 1'b0;
+  // port 0 floods the closing slot, ports 2 and 3 stream normal reads
+  cfg[0].enable = 1'b1;
+  cfg[0].rate = 100;
+  cfg[0].backlog = 32;
+  cfg[0].slots = '{20};
+  cfg[0].kinds = '{OP_READ};
+  for (int s = 2; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 100;
+    cfg[s].backlog = 24;
+    cfg[s].id_pool = -1;
+    cfg[s].kinds = '{OP_READ};
+    cfg[s].slots = '{4 * s + 36, 4 * s + 37};
+    for (int i = 0; i < 2; i++) slot_max_rd[4*s+36+i] = CAP_W'(255);
+  end
+  run_cycles(200);
+  for (int s = 0; s < NUM_SRCS; s++) normal_before[s] = kind_count[s][OP_READ];
+  stat_on = 1'b1;
+  run_cycles(400);
+  stat_on = 1'b0;
+  normal_after = 0;
+  for (int s = 2; s < NUM_PORTS; s++) normal_after += src_cost[s];
+  $display("  refusal_flood: ports 2 and 3 took %0d mac slots in 400 cycles beside the flood",
+           normal_after);
+  if (normal_after < 400 * 2 / 3 * 9 / 10) fail("normal picks starved by refusals");
+  // the held read becomes ready and is refused although the refusal list stays full
+  begin
+    longint ready_at;
+    ready_at = reqs[write_id].t_cpl;
+    for (int i = 0; i < 400 && !reqs[held_id].picked; i++) step();
+    if (!reqs[held_id].picked) fail("refusal candidate starved by the refusal list");
+    else if (!reqs[held_id].refused) fail("read of a closing slot granted");
+    else
+      $display(
+          "  refusal_flood: held read refused %0d cycles after its write completed",
+          reqs[held_id].t_pick - reqs[write_id].t_cpl
+      );
+  end
+  begin
+    int live_free;
+    live_free = -1;
+    for (int i = 0; i < 100 && live_free < 0; i++) begin
+      step();
+      if (!slot_live) live_free = i;
+    end
+    if (live_free < 0) fail("release never saw the slot idle beside the flood");
+  end
+  // an unbound slot flooded without a release
+  slot_closing[20] = 1'b0;
+  cfg[0].slots = '{21};
+  slot_usable[21] = 1'b0;
+  run_cycles(200);
+  for (int s = 0; s < NUM_SRCS; s++) src_cost[s] = 0;
+  stat_on = 1'b1;
+  run_cycles(400);
+  stat_on = 1'b0;
+  normal_after = 0;
+  for (int s = 2; s < NUM_PORTS; s++) normal_after += src_cost[s];
+  $display(
+      "  refusal_flood: ports 2 and 3 took %0d mac slots in 400 cycles beside an unbound flood",
+      normal_after);
+  if (normal_after < 400 * 2 / 3 * 9 / 10) fail("normal picks starved by class-list refusals");
+  drain(20000);
+endtask
+
+// a cap lowered below the outstanding count holds the slot until enough are answered
+task automatic test_cap_lowered();
+  int ids[$];
+  credit_rate = 1;
+  cpl_min = 5;
+  cpl_max = 10;
+  done_max = 5;
+  slot_max_rd[25] = CAP_W'(24);
+  rdone_hold[25] = 1'b1;
+  trk_share = 1'b1;
+  for (int i = 0; i < 20; i++) ids.push_back(add_request(1, OP_READ, 25, 64'hE_0000 + i, i));
+  foreach (ids[i]) wait_picked(ids[i], 200);
+  if (rd_out[25] != 20) fail($sformatf("%0d reads out before the cap change", rd_out[25]));
+  background_reads();
+  for (int i = 0; i < 12; i++) void'(add_request(1, OP_READ, 25, 64'hE_0100 + i, 32 + i));
+  step();
+  slot_max_rd[25] = CAP_W'(4);
+  run_cycles(100);
+  if (rd_out[25] > 20) fail("grants of a slot above its lowered cap");
+  rdone_hold[25] = 1'b0;
+  drain(20000);
+endtask
+
+// a maintenance line waiting for a free entry holds the release of its slot
+task automatic test_release_maint_wait();
+  int maint_id;
+  completions_on = 1'b0;
+  trk_share = 1'b1;
+  for (int i = 0; i < NUM_OPS; i++) begin
+    void'(add_request(i % NUM_PORTS, OP_READ, 1 + i % 4, 64'hF_1000 + i, i % 16));
+    if (i % 2) step();
+  end
+  run_cycles(300);
+  if (live_count != NUM_OPS) fail($sformatf("%0d operations live, table not full", live_count));
+  maint_id   = add_request(SRC_MAINT, OP_INIT, 22, 64'hF_2000, 0);
+  query_slot = SLOT_W'(22);
+  run_cycles(20);
+  if (reqs[maint_id].merged) fail("maintenance line merged into a full table");
+  if (!slot_live) fail("waiting maintenance line of the queried slot not reported live");
+  slot_closing[22] = 1'b1;
+  slot_usable[22]  = 1'b0;
+  run_cycles(4);
+  completions_on = 1'b1;
+  wait_picked(maint_id, 3000);
+  if (!reqs[maint_id].refused) fail("maintenance line merged while closing was not refused");
+  run_cycles(10);
+  if (slot_live) fail("slot still live after its maintenance line was refused");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -587,6 +952,15 @@ task automatic run_test(string name);
     "read_cap_reach": test_read_cap_reach();
     "wtag_last": test_wtag_last();
     "id_channels": test_id_channels();
+    "p7_consecutive": test_p7_consecutive();
+    "p8_same_id_burst": test_p8_same_id_burst();
+    "four_cpl_merge": test_four_cpl_merge();
+    "wake_at_pick": test_wake_at_pick();
+    "list_back_to_back": test_list_back_to_back();
+    "stale_wback": test_stale_wback();
+    "refusal_flood": test_refusal_flood();
+    "cap_lowered": test_cap_lowered();
+    "release_maint_wait": test_release_maint_wait();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

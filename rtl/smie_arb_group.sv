@@ -1,0 +1,289 @@
+module smie_arb_group
+  import smie_pkg::*;
+  import smie_list_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // position of the group, tied off by the parent
+    input logic [  SRC_W-1:0] group_src,
+    input logic [GROUP_W-1:0] group_index,
+
+    // appends, lane w then lane m
+    input logic       [1:0] optable_arb_append_valid,
+    input smie_list_t [1:0] optable_arb_append_list,
+
+    // registered pick
+    input logic             pick_valid_q,
+    input logic             pick_refuse_q,
+    input smie_list_t       pick_list_q,
+    input logic             pick_refill_q,
+    input logic       [1:0] pick_cost_q,
+
+    // slots of the group
+    input logic [GROUP_SLOTS-1:0]               slot_usable,
+    input logic [GROUP_SLOTS-1:0]               slot_hold,
+    input logic [GROUP_SLOTS-1:0]               slot_stale,
+    input logic [GROUP_SLOTS-1:0][WEIGHT_W-1:0] slot_weight,
+    input logic [GROUP_SLOTS-1:0]               cap_rd_room_q,
+    input logic [GROUP_SLOTS-1:0]               cap_wr_room_q,
+
+    // credits as registered
+    input logic credit_ar_room_q,
+    input logic credit_wq_room_q,
+    input logic credit_wtag_room_q,
+
+    output smie_arb_cand_t group_cand_a1_q
+);
+
+  localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 2));
+
+  logic           [LIST_COUNT_W-1:0] list_count_q      [GROUP_SLOTS] [NUM_CLASSES];
+  logic signed    [   DEFICIT_W-1:0] slot_deficit_q    [GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_turn_q      [GROUP_SLOTS];
+  logic           [ GROUP_SLOTS-1:0] refuse_ptr_mask_q;
+  logic           [ GROUP_SLOTS-1:0] normal_ptr_mask_q;
+
+  logic           [ NUM_CLASSES-1:0] class_nonempty    [GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_refuse      [GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_normal      [GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_refuse_first[GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_normal_first[GROUP_SLOTS];
+  logic           [ GROUP_SLOTS-1:0] leaf_refuse;
+  logic           [ GROUP_SLOTS-1:0] leaf_normal;
+  logic           [ GROUP_SLOTS-1:0] leaf_backlog;
+  logic           [ GROUP_SLOTS-1:0] slot_positive;
+  logic           [ GROUP_SLOTS-1:0] refuse_first;
+  logic           [ GROUP_SLOTS-1:0] normal_first;
+  logic                              any_positive;
+  smie_arb_cand_t                    cand_a0;
+  logic                              pick_here;
+  logic                              refill_here;
+  logic                              pick_slot_here;
+  logic           [ NUM_CLASSES-1:0] pick_class_onehot;
+  logic                              maint;
+
+  function automatic logic [NUM_CLASSES-1:0] lowest_class(logic [NUM_CLASSES-1:0] vec);
+    return vec & ~((vec << 1) | (vec << 2) | (vec << 3));
+  endfunction
+
+  function automatic logic [GROUP_SLOTS-1:0] lowest_slot(logic [GROUP_SLOTS-1:0] vec);
+    logic [GROUP_SLOTS-1:0] below;
+    below = vec;
+    for (int k = 1; k < GROUP_SLOTS; k = k * 2) begin
+      below = below | (below << k);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic logic [GROUP_SLOTS-1:0] rotate_slot(logic [GROUP_SLOTS-1:0] vec,
+                                                         logic [GROUP_SLOTS-1:0] from_mask);
+    logic [GROUP_SLOTS-1:0] upper;
+    upper = vec & from_mask;
+    return (|upper) ? lowest_slot(upper) : lowest_slot(vec);
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] encode_class(logic [NUM_CLASSES-1:0] onehot);
+    logic [CLASS_W-1:0] index;
+    index = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      index = index | (onehot[c] ? CLASS_W'(c) : '0);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [GROUP_SLOT_W-1:0] encode_slot(logic [GROUP_SLOTS-1:0] onehot);
+    logic [GROUP_SLOT_W-1:0] index;
+    for (int b = 0; b < GROUP_SLOT_W; b++) begin
+      index[b] = 1'b0;
+      for (int i = 0; i < GROUP_SLOTS; i++) begin
+        if (((i >> b) & 1) == 1) begin
+          index[b] = index[b] | onehot[i];
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [DEFICIT_W-1:0] quantum(logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? DEFICIT_W'(1) : DEFICIT_W'(weight);
+  endfunction
+
+  // credit is kept up to one quantum and an idle slot keeps only debt
+  function automatic logic signed [DEFICIT_W-1:0] refill(
+      logic signed [DEFICIT_W-1:0] deficit, logic [WEIGHT_W-1:0] weight, logic backlog);
+    logic signed [DEFICIT_W-1:0] sum;
+    sum = deficit + $signed(quantum(weight));
+    if (!backlog) begin
+      return (sum > 0) ? '0 : sum;
+    end else if (deficit > 0) begin
+      return $signed(quantum(weight));
+    end else begin
+      return sum;
+    end
+  endfunction
+
+  function automatic logic list_here(smie_list_t list, logic [GROUP_SLOT_W-1:0] slot_index,
+                                     logic [CLASS_W-1:0] class_index);
+    return !list.refuse && (list.src == group_src) &&
+        (list.slot == {group_index, slot_index}) &&
+        (list.class_index == class_index);
+  endfunction
+
+  assign maint = group_src == SRC_W'(SRC_MAINT);
+
+  // list counts, raised at the append and lowered one cycle after the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_count_q <= '{default: '{default: '0}};
+    end else begin
+      for (int j = 0; j < GROUP_SLOTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (maint || (CLASS_W'(c) != CLASS_WBACK)) begin
+            logic [1:0] up;
+            logic       down;
+            up[0] = optable_arb_append_valid[0] &&
+                list_here(optable_arb_append_list[0], GROUP_SLOT_W'(j), CLASS_W'(c));
+            up[1] = optable_arb_append_valid[1] &&
+                list_here(optable_arb_append_list[1], GROUP_SLOT_W'(j), CLASS_W'(c));
+            down = pick_valid_q && list_here(pick_list_q, GROUP_SLOT_W'(j), CLASS_W'(c));
+            list_count_q[j][c] <= list_count_q[j][c] + LIST_COUNT_W'(up[0]) +
+                LIST_COUNT_W'(up[1]) - LIST_COUNT_W'(down);
+          end
+        end
+      end
+    end
+  end
+
+  // slot leaves
+  always_comb begin
+    for (int j = 0; j < GROUP_SLOTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic cap_ok;
+        logic credit_ok;
+        logic stale;
+        class_nonempty[j][c] = list_count_q[j][c] != '0;
+        stale = (CLASS_W'(c) == CLASS_WBACK) && slot_stale[j];
+        if (maint) begin
+          cap_ok = 1'b1;
+        end else if (CLASS_W'(c) == CLASS_READ) begin
+          cap_ok = cap_rd_room_q[j];
+        end else begin
+          cap_ok = cap_wr_room_q[j];
+        end
+        case (CLASS_W'(c))
+          CLASS_READ: credit_ok = credit_ar_room_q;
+          CLASS_PARTIAL: credit_ok = credit_ar_room_q && (maint || credit_wq_room_q);
+          default: credit_ok = credit_wtag_room_q && credit_wq_room_q;
+        endcase
+        class_refuse[j][c] = class_nonempty[j][c] && (!slot_usable[j] || stale);
+        class_normal[j][c] = class_nonempty[j][c] && slot_usable[j] && !slot_hold[j] && !stale &&
+            cap_ok && credit_ok;
+      end
+      class_refuse_first[j] = (|(class_refuse[j] & class_turn_q[j])) ?
+          lowest_class(class_refuse[j] & class_turn_q[j]) : lowest_class(class_refuse[j]);
+      class_normal_first[j] = (|(class_normal[j] & class_turn_q[j])) ?
+          lowest_class(class_normal[j] & class_turn_q[j]) : lowest_class(class_normal[j]);
+      leaf_refuse[j] = |class_refuse[j];
+      leaf_normal[j] = |class_normal[j];
+      leaf_backlog[j] = |class_nonempty[j];
+      slot_positive[j] = slot_deficit_q[j] > 0;
+    end
+  end
+
+  // group choice, refusals first, then positive deficits
+  assign refuse_first = rotate_slot(leaf_refuse, refuse_ptr_mask_q);
+  assign any_positive = |(leaf_normal & slot_positive);
+  assign normal_first = any_positive ? rotate_slot(
+      leaf_normal & slot_positive, normal_ptr_mask_q
+  ) : rotate_slot(
+      leaf_normal, normal_ptr_mask_q
+  );
+
+  always_comb begin
+    logic [GROUP_SLOT_W-1:0] index;
+    logic [ NUM_CLASSES-1:0] class_onehot;
+    cand_a0 = '0;
+    class_onehot = '0;
+    if (|leaf_refuse) begin
+      index = encode_slot(refuse_first);
+      for (int j = 0; j < GROUP_SLOTS; j++) begin
+        class_onehot |= refuse_first[j] ? class_refuse_first[j] : '0;
+      end
+      cand_a0.valid  = 1'b1;
+      cand_a0.refuse = 1'b1;
+    end else begin
+      index = encode_slot(normal_first);
+      for (int j = 0; j < GROUP_SLOTS; j++) begin
+        class_onehot |= normal_first[j] ? class_normal_first[j] : '0;
+      end
+      cand_a0.valid = |leaf_normal;
+      cand_a0.positive = any_positive;
+    end
+    cand_a0.class_index = encode_class(class_onehot);
+    cand_a0.slot = {group_index, index};
+    cand_a0.count = '0;
+    for (int j = 0; j < GROUP_SLOTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (index == GROUP_SLOT_W'(j) && class_onehot[c]) begin
+          cand_a0.count = (list_count_q[j][c] > LIST_COUNT_W'((1 << SAT_COUNT_W) - 1)) ?
+              '1 : SAT_COUNT_W'(list_count_q[j][c]);
+        end
+      end
+    end
+  end
+
+  // Slot pointers move at every offer, so an offer that is not picked gives way to the next.
+  // The class turn of a slot moves only at its picks, so that its classes share its grants.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_cand_a1_q   <= '0;
+      refuse_ptr_mask_q <= '1;
+      normal_ptr_mask_q <= '1;
+      class_turn_q      <= '{default: '1};
+    end else begin
+      group_cand_a1_q <= cand_a0;
+      if (|leaf_refuse) begin
+        refuse_ptr_mask_q <= ~((refuse_first - 1'b1) | refuse_first);
+      end else if (|leaf_normal) begin
+        normal_ptr_mask_q <= ~((normal_first - 1'b1) | normal_first);
+      end
+      for (int j = 0; j < GROUP_SLOTS; j++) begin
+        if (pick_slot_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j))) begin
+          class_turn_q[j] <= ~((pick_class_onehot - 1'b1) | pick_class_onehot);
+        end
+      end
+    end
+  end
+
+  // slot deficits, charged and refilled at the registered pick
+  assign pick_slot_here = pick_valid_q && !pick_list_q.refuse && (pick_list_q.src == group_src) &&
+      (pick_list_q.slot[SLOT_W-1:GROUP_SLOT_W] == group_index);
+  assign pick_class_onehot = NUM_CLASSES'(1) << pick_list_q.class_index;
+  assign pick_here = pick_valid_q && !pick_refuse_q && !pick_list_q.refuse &&
+      (pick_list_q.src == group_src) && (pick_list_q.slot[SLOT_W-1:GROUP_SLOT_W] == group_index);
+  assign refill_here = pick_valid_q && !pick_refuse_q && pick_refill_q &&
+      (pick_list_q.src == group_src);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_deficit_q <= '{default: '0};
+    end else begin
+      for (int j = 0; j < GROUP_SLOTS; j++) begin
+        logic signed [DEFICIT_W-1:0] charged;
+        charged = slot_deficit_q[j];
+        if (pick_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j)) &&
+            (charged > DEFICIT_FLOOR)) begin
+          charged = charged - $signed(DEFICIT_W'(pick_cost_q));
+        end
+        if (refill_here) begin
+          slot_deficit_q[j] <= refill(charged, slot_weight[j], leaf_backlog[j]);
+        end else begin
+          slot_deficit_q[j] <= charged;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// ready lists of the op table, shared with the arbiter
+/* verilator lint_off UNUSEDPARAM */
+package smie_list_pkg;
+  import smie_pkg::*;
+
+  localparam int unsigned NUM_CLASSES = 4;
+  localparam int unsigned CLASS_W = 2;
+  localparam logic [CLASS_W-1:0] CLASS_READ = 2'd0;
+  localparam logic [CLASS_W-1:0] CLASS_WRITE = 2'd1;
+  localparam logic [CLASS_W-1:0] CLASS_PARTIAL = 2'd2;
+  localparam logic [CLASS_W-1:0] CLASS_WBACK = 2'd3;
+
+  // table index: class x 320 + {source, slot}, then write-backs by slot, then refusals
+  localparam int unsigned CLASS_LISTS = NUM_SRCS * NUM_SLOTS;
+  localparam int unsigned WBACK_LIST_BASE = 3 * CLASS_LISTS;
+  localparam int unsigned REFUSE_LIST = WBACK_LIST_BASE + NUM_SLOTS;
+  localparam int unsigned NUM_LISTS = REFUSE_LIST + 1;
+  localparam int unsigned LIST_INDEX_W = 11;
+  localparam int unsigned LIST_COUNT_W = OP_W + 1;
+
+  // candidate counts are saturated, three picks can be in flight
+  localparam int unsigned SAT_COUNT_W = 3;
+
+  // slots of one arbiter group
+  localparam int unsigned GROUP_SLOTS = 8;
+  localparam int unsigned GROUP_SLOT_W = 3;
+  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SLOTS;
+  localparam int unsigned GROUP_W = SLOT_W - GROUP_SLOT_W;
+
+  // a write-back list has class CLASS_WBACK and the maintenance source, the refusal list has
+  // every other field zero
+  typedef struct packed {
+    logic               refuse;
+    logic [CLASS_W-1:0] class_index;
+    logic [SRC_W-1:0]   src;
+    logic [SLOT_W-1:0]  slot;
+  } smie_list_t;
+
+  localparam smie_list_t REFUSE_LIST_ID = '{refuse: 1'b1, default: '0};
+
+  // candidate of an arbiter stage
+  typedef struct packed {
+    logic                   valid;
+    logic                   refuse;
+    logic                   positive;
+    logic [CLASS_W-1:0]     class_index;
+    logic [SLOT_W-1:0]      slot;
+    logic [SAT_COUNT_W-1:0] count;
+  } smie_arb_cand_t;
+
+  function automatic logic [CLASS_W-1:0] op_class(smie_op_kind_e kind);
+    case (kind)
+      OP_READ, OP_SCRUB: return CLASS_READ;
+      OP_WRITE, OP_INIT: return CLASS_WRITE;
+      OP_WBACK:          return CLASS_WBACK;
+      default:           return CLASS_PARTIAL;
+    endcase
+  endfunction
+
+  // kind of a list, known from its class and source
+  function automatic smie_op_kind_e class_kind(logic [CLASS_W-1:0] class_index, logic maint);
+    case (class_index)
+      CLASS_READ:  return maint ? OP_SCRUB : OP_READ;
+      CLASS_WRITE: return maint ? OP_INIT : OP_WRITE;
+      CLASS_WBACK: return OP_WBACK;
+      default:     return maint ? OP_RAW : OP_PWRITE;
+    endcase
+  endfunction
+
+  function automatic logic [LIST_INDEX_W-1:0] list_index(smie_list_t list);
+    logic [LIST_INDEX_W-1:0] base;
+    if (list.refuse) begin
+      return LIST_INDEX_W'(REFUSE_LIST);
+    end
+    case (list.class_index)
+      CLASS_READ:  base = '0;
+      CLASS_WRITE: base = LIST_INDEX_W'(CLASS_LISTS);
+      CLASS_WBACK: return LIST_INDEX_W'(WBACK_LIST_BASE) + LIST_INDEX_W'(list.slot);
+      default:     base = LIST_INDEX_W'(2 * CLASS_LISTS);
+    endcase
+    return base + LIST_INDEX_W'({list.src, list.slot});
+  endfunction
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,117 @@
+module smie_optable_lists
+  import smie_pkg::*;
+  import smie_list_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // lane w, from wake stage w2
+    input logic                    wake_append_valid_w2,
+    input logic [        OP_W-1:0] wake_append_op_w2,
+    input logic [LIST_INDEX_W-1:0] wake_append_index_w2,
+
+    // lane m, from merge stage 1
+    input logic                    merge_append_valid_m1,
+    input logic [        OP_W-1:0] merge_append_op_m1,
+    input logic [LIST_INDEX_W-1:0] merge_append_index_m1,
+
+    // pick in g0
+    input  logic [LIST_INDEX_W-1:0] pick_index_g0,
+    output logic [        OP_W-1:0] pick_op_g0,
+
+    // pop in g1
+    input logic                    grant_valid_g1_q,
+    input logic [        OP_W-1:0] grant_op_g1_q,
+    input logic [LIST_INDEX_W-1:0] grant_index_g1_q
+);
+
+  logic [        OP_W-1:0] list_head_q          [NUM_LISTS];
+  logic [        OP_W-1:0] list_tail_q          [NUM_LISTS];
+  logic [   NUM_LISTS-1:0] list_nonempty_q;
+  logic [   NUM_LISTS-1:0] list_nonempty_d;
+  logic [        OP_W-1:0] entry_next_q         [  NUM_OPS];
+
+  logic [LIST_INDEX_W-1:0] wake_index_w2;
+  logic [LIST_INDEX_W-1:0] merge_index_m1;
+  logic [LIST_INDEX_W-1:0] grant_index_g1;
+  logic                    pop_last_g1;
+  logic [        OP_W-1:0] pop_next_g1;
+  logic                    wake_empty_w2;
+  logic [        OP_W-1:0] wake_tail_w2;
+  logic                    merge_behind_wake_m1;
+  logic                    merge_empty_m1;
+  logic [        OP_W-1:0] merge_tail_m1;
+
+  assign wake_index_w2 = wake_append_index_w2;
+  assign merge_index_m1 = merge_append_index_m1;
+  assign grant_index_g1 = grant_index_g1_q;
+
+  // pop in g1
+  assign pop_last_g1 = list_tail_q[grant_index_g1] == grant_op_g1_q;
+  assign pop_next_g1 = entry_next_q[grant_op_g1_q];
+
+  // g1 is still writing the head of the list it pops
+  assign pick_op_g0 = (grant_valid_g1_q && (grant_index_g1 == pick_index_g0)) ? pop_next_g1 :
+      list_head_q[pick_index_g0];
+
+  // lane w goes first, and an append to a list emptied by g1 starts it again
+  assign wake_empty_w2 = !list_nonempty_q[wake_index_w2] ||
+      (grant_valid_g1_q && (grant_index_g1 == wake_index_w2) && pop_last_g1);
+  assign wake_tail_w2 = list_tail_q[wake_index_w2];
+  assign merge_behind_wake_m1 = wake_append_valid_w2 && (wake_index_w2 == merge_index_m1);
+  assign merge_empty_m1 = !merge_behind_wake_m1 && (!list_nonempty_q[merge_index_m1] ||
+      (grant_valid_g1_q && (grant_index_g1 == merge_index_m1) && pop_last_g1));
+  assign merge_tail_m1 = merge_behind_wake_m1 ? wake_append_op_w2 : list_tail_q[merge_index_m1];
+
+  always_ff @(posedge clk) begin
+    if (grant_valid_g1_q && !pop_last_g1) begin
+      list_head_q[grant_index_g1] <= pop_next_g1;
+    end
+    if (wake_append_valid_w2 && wake_empty_w2) begin
+      list_head_q[wake_index_w2] <= wake_append_op_w2;
+    end
+    if (merge_append_valid_m1 && merge_empty_m1) begin
+      list_head_q[merge_index_m1] <= merge_append_op_m1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wake_append_valid_w2) begin
+      list_tail_q[wake_index_w2] <= wake_append_op_w2;
+    end
+    if (merge_append_valid_m1) begin
+      list_tail_q[merge_index_m1] <= merge_append_op_m1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wake_append_valid_w2 && !wake_empty_w2) begin
+      entry_next_q[wake_tail_w2] <= wake_append_op_w2;
+    end
+    if (merge_append_valid_m1 && !merge_empty_m1) begin
+      entry_next_q[merge_tail_m1] <= merge_append_op_m1;
+    end
+  end
+
+  always_comb begin
+    list_nonempty_d = list_nonempty_q;
+    if (grant_valid_g1_q && pop_last_g1) begin
+      list_nonempty_d[grant_index_g1] = 1'b0;
+    end
+    if (wake_append_valid_w2) begin
+      list_nonempty_d[wake_index_w2] = 1'b1;
+    end
+    if (merge_append_valid_m1) begin
+      list_nonempty_d[merge_index_m1] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_nonempty_q <= '0;
+    end else begin
+      list_nonempty_q <= list_nonempty_d;
+    end
+  end
+
+endmodule
