@@ -62,26 +62,32 @@ Pipeline model
 --------------
 
 ``model/smie_optable_pipe.m`` follows the op table cycle by cycle. A cycle is three rule steps: the
-arrival and the arbiter pick, the completions, and the clock edge, which also carries the last key use
-of at most one operation and the start of a command. The clock edge computes the next state from the
-registered state of the cycle. The tables and stages are those of the plan:
+arrival with the wake-stage choice, the arbiter pick with the completions, and the clock edge, which
+also carries the last key use of at most one operation and the start of a command. The clock edge
+computes the next state from the registered state of the cycle. The tables and stages are those of
+``doc/design.rst``:
 
 * Two-stage merge. Stage 0 allocates the lowest free entry and compares the line and the ID group
-  against the table. Stage 1 writes the entry, its hazard and ID links, its refuse mark and its place
-  in the queue.
-* Entries with a valid bit, a free vector, a tail bit per line (the youngest live entry of its line)
-  and an ID tail bit per ID group (the youngest ungranted entry of its group), so that no search for the
-  youngest entry is needed.
-* Per-source per-slot queues threaded through the entries (head, tail, next).
-* The head-ready register, cleared for the queue picked in the cycle.
-* The arbiter, which picks any ready head, refusals first, and a normal pick only when the slot has no
-  hold. Weights, caps, credits and the meter are left to the arbiter's free choice of picking or idling.
-* The registered pick, the grant stage (pop of the head, wake of same-ID successors, generation), and
-  the registered grant output, in the cycle of which the tweak pipeline reads the key.
+  against the table. Stage 1 writes the entry, its hazard and ID links, its refuse mark and its list,
+  and appends it on lane M when it has no link.
+* Entries with a valid bit, a state (parked, pending, waking, queued, granted), a free vector, a tail
+  bit per line and an ID tail bit per ID group, so that no search for the youngest entry is needed.
+* Ready lists threaded through the entries (head, tail, next), one per source, slot and class (read,
+  write, partial write), and the refusal list.
+* The wake stages. w0 takes one pending entry per cycle in an order the model leaves free, w1 carries
+  it, and w2 appends it on lane W ahead of lane M.
+* An ID link released at the predecessor's append when both go to the same list, and at its pick
+  otherwise.
+* The arbiter's count of every list, raised at the edge of an append and lowered at the edge of its
+  own pick. The arbiter picks any list with a nonzero count, refusals first (refusal list, lists of
+  an unusable slot), and a normal pick only when the slot has no hold.
+* The registered pick, grant stage g0 (head, or the second entry behind the pop in g1, granted mark,
+  ID wake), grant stage g1 (head advance), and the registered grant output, in the cycle of which the
+  tweak pipeline reads the key.
 * Up to four completions per cycle: read completion, write completion, write-path completion of a
   failed partial write, and the completion of a refused entry in its refusal output cycle.
-* The key-use count, raised by the registered pick and lowered by the last key use, the key load and
-  the release of slot 0 with the registered live query, and a rebind with a new key.
+* The key-use count, raised by the pick in g0 and lowered by the last key use, the key load and the
+  release of slot 0 with the registered live query, and a rebind with a new key.
 
 Stage 0 forwards three events of its own cycle, because it reads the registered table:
 
@@ -90,16 +96,19 @@ Forward            Rule
 =================  ================================================================================
 Stage 1            An arrival in stage 1 with the same line, or the same ID group, is the predecessor
 Completion         An entry completing in this cycle is no hazard predecessor
-Pick               An entry popped by the grant stage in this cycle is no ID predecessor
+Pick               An entry popped by g0 in this cycle is no ID predecessor
 =================  ================================================================================
 
-Stage 1 in turn leaves a link unset when its predecessor completes (hazard) or is popped (ID) in the
-stage 1 cycle. A pop of the last entry of a queue and an append to the same queue in one cycle leave
-the new entry as head and tail.
+Stage 1 in turn sets no hazard link whose predecessor completes in its cycle, no ID link whose
+predecessor is popped in its cycle, and no ID link to a same-list predecessor that is already queued
+or is appended on lane W in its cycle. Grant stage g0 takes ``next`` of the entry in g1 when both
+stages hold the same list. An append to a list whose only entry g1 pops in the same cycle leaves the
+new entry as head and tail.
 
 Two scenarios run, with two sources (two arrivals and one), two slots, two lines and two entries, so the
-third arrival waits for a free entry. Scenario 1 loads the key of slot 0 once. Scenario 2 releases slot 0
-and rebinds it with a new key.
+third arrival waits for a free entry and every pair of requests can meet on a line, an ID group or a
+list. Scenario 1 loads the key of slot 0 once and draws reads, full writes and partial writes.
+Scenario 2 releases slot 0 and rebinds it with a new key, and draws reads and full writes.
 
 Checks
 ------
@@ -124,9 +133,12 @@ Progress                        From every state, a state is reachable in which 
                                 answered exactly once and every command has ended (liveness). A state without
                                 any enabled rule other than the final one is a deadlock
 Key use count                   The count of each slot equals the operations holding a key use
-Tables (pipeline model)         No entry is both free and valid. A queue head is a valid entry. A pick finds
-                                a non-empty queue and a waiting entry. Every completion finds a live, granted
-                                entry, so every entry completes exactly once
+Tables (pipeline model)         No entry is both free and valid. The head and tail of a busy list are valid
+                                entries of that list. The arbiter count of a list plus a pick of it in flight
+                                equals its queued entries. A parked entry has a link. Only a ready entry is
+                                appended. A pick finds a queued entry of its list. An ID successor parked on
+                                an append is never released by a pick. Every completion finds a granted
+                                entry outside the grant stages, so every entry completes exactly once
 ==============================  ============================================================================
 
 Decisions
@@ -153,6 +165,13 @@ The models fix the following points, which the plan leaves open.
   slot and by a release of the slot. A refused operation never sets it. A stale write-back is refused at
   its grant, nothing is written, and the job reports stale. Every write counted by the watch is ahead of
   the write-back in the line's hazard chain, so the flag is final before the write-back can be picked.
+* An ID successor of the same list is released at its predecessor's append, because FIFO order in the
+  list then keeps the ID order, and one of another list at its predecessor's pick. Merge stage 1 must
+  look at the predecessor's state as well as at the events of its cycle, because a ready predecessor
+  merged one cycle earlier has already been appended (case P8).
+* Grant stage g0 reads the head of a list from the registered head table unless g1 pops the same list
+  in its cycle, and then takes the popped entry's ``next`` (case P7). The arbiter count keeps g0 from
+  needing an entry that is not yet linked.
 * A release makes a correction job of the slot stale. A job that is searching ends at once, and a
   write-back that merges later is refused.
 
@@ -166,10 +185,14 @@ load or release per run (except the release, rebind and key load sequence of sce
 Arrivals that meet in the same cycle are ordered by the merge before they reach the models. The
 message model uses one AXI ID. Scenario 3 of the message model uses one slot and one request per port,
 and the pipeline model uses two entries and three arrivals, because larger sizes run past five minutes.
+Scenario 2 of the pipeline model leaves out partial writes for the same reason.
 
-The models keep one queue per source and slot. The op table now splits each of them into a read and a
-write queue, which lets a read pass a write of another line in the same slot. The models have not been
-run again with the split, so that freedom is covered only by the unit and top-level tests.
+The pipeline model leaves out the arbiter tree, whose top stage checks every candidate exactly against
+the counts and slot state that the model's arbiter reads directly, and the write-back register and its
+stale bit. With two entries no cycle has more than two completions, so the case of four completions,
+a pick and a merge in one cycle rests on the argument in ``doc/design.rst`` and on the directed tests.
+The message model keeps one queue per source and slot in arrival order, which is a stricter order than
+the ready lists, so its results still hold for the orders it explores.
 
 Results
 -------
@@ -182,17 +205,20 @@ Model                   Scenario  States      Rules       Seconds  Result
 ``smie_messages``       1         678,156     2,209,449   24       Pass
 ``smie_messages``       2         574,219     1,848,819   18       Pass
 ``smie_messages``       3         1,161,012   3,953,852   43       Pass
-``smie_optable_pipe``   1         2,228,536   4,343,346   74       Pass
-``smie_optable_pipe``   2         3,254,974   6,052,547   87       Pass
+``smie_optable_pipe``   1         3,631,604   6,194,016   244      Pass
+``smie_optable_pipe``   2         2,534,626   3,927,627   138      Pass
 ======================  ========  ==========  ==========  =======  ======
 
-The whole run (``make model``) took 4 minutes 35 seconds.
+The message model rows are from the run before the ready lists, which do not change that model. The
+pipeline model rows are from the ready-list model, run with ``cc -O2 -mcx16`` on a machine loaded to
+about twice its core count. Scenario 1 is the closest to the five-minute limit.
 
 Counterexamples and directed tests
 ----------------------------------
 
-Both models pass with the rules of the plan. Each rule that the models depend on was then removed on
-its own, and the counterexample that the checker produced became a directed test. The stimulus gives
+Both models pass with the rules of the design. Each rule that the models depend on was then removed on
+its own, and the counterexample that the checker produced became a directed test. Cases P1 to P6 come
+from the pipeline model before the ready lists, and P7 and P8 from the ready-list model (scenario 1). The stimulus gives
 the order of events at the ports. The expected outcome is that of the full design.
 
 .. list-table::
@@ -295,3 +321,19 @@ the order of events at the ports. The expected outcome is that of the full desig
        of the release, then bind to another domain and key load
      - Every write accepted after closing rose is answered with SLVERR, also after the rebind, and
        nothing is written under the new key
+   * - P7
+     - Second-entry forward in g0 (pipeline model, scenario 1)
+     - Two full writes of port 0 with one ID, to two lines of slot 1, are both queued in the Write list.
+       The arbiter picks the list in two consecutive cycles, and the second g0 reads the head that g1
+       has not yet advanced, so the first write is popped twice
+     - Same-ID and distinct-ID full writes of one port to one slot and distinct lines, offered back to
+       back so that the Write list holds several entries, with an arbiter free of other work
+     - One grant per write, one B each, in ID order, and the list is granted in consecutive cycles
+   * - P8
+     - Stage 1 check of a same-list predecessor already queued (pipeline model, scenario 1)
+     - Two reads of port 0 with one ID, to two lines of slot 0, merge in consecutive cycles. The first is
+       ready and appended in its stage 1. The second links to it as a same-list ID successor in stage 0
+       and waits for an append that has already happened, so it is never queued
+     - A burst of same-ID reads of one port and slot to distinct lines, accepted in consecutive cycles,
+       and the same burst with a one-cycle gap
+     - Every read is granted and answered in order and no port hangs

@@ -1,20 +1,28 @@
 -- scenario 1: key load under traffic
--- scenario 2: release of slot 0 under traffic, then a rebind with a new key
+-- scenario 2: release of slot 0 under traffic, then a rebind with a new key, without partial writes
 const
   SCENARIO: 1;
   NUM_SRCS: 2;
   NUM_SLOTS: 2;
   NUM_LINES: 2;
   NUM_ENTRIES: 2;
+  NUM_CLASSES: 3;
   SRC0_ARRIVALS: 2;
   SRC1_ARRIVALS: 1;
   NUM_ARRIVALS: SRC0_ARRIVALS + SRC1_ARRIVALS;
+  NUM_CLASS_QUEUES: NUM_SRCS * NUM_SLOTS * NUM_CLASSES;
+  REFUSE_QUEUE: NUM_CLASS_QUEUES;
+  NUM_QUEUES: NUM_CLASS_QUEUES + 1;
   -- cycles the key store waits after raising hold or closing before it trusts keyuse
   DRAIN_WAIT: 1;
   -- merge stage 0 forwards from merge stage 1, from this cycle's completions and from this cycle's pick
   FWD_MERGE: true;
   FWD_CPL: true;
   FWD_PICK: true;
+  -- merge stage 1 drops an id link whose predecessor is queued ahead in the same queue
+  ID_APPEND_RELEASE: true;
+  -- the grant stage takes the second entry of a queue popped in the previous cycle
+  FWD_POP: true;
   MAX_GEN: 2;
   MAX_EPOCH: 2;
 
@@ -23,9 +31,11 @@ type
   slot_t: 0..NUM_SLOTS - 1;
   line_t: 0..NUM_LINES - 1;
   entry_t: 0..NUM_ENTRIES - 1;
+  queue_t: 0..NUM_QUEUES - 1;
   seq_t: 1..NUM_ARRIVALS;
   seqx_t: 0..NUM_ARRIVALS;
   count_t: 0..NUM_ARRIVALS;
+  depth_t: 0..NUM_ENTRIES;
   arrivals_t: 0..SRC0_ARRIVALS;
   gen_t: 0..MAX_GEN;
   epoch_t: 0..MAX_EPOCH;
@@ -34,20 +44,25 @@ type
   kind_t: enum { K_READ, K_WRITE, K_PWRITE };
   phase_t: enum { PH_REQUEST, PH_COMPLETE, PH_CLOCK };
 
-  -- merged, picked (grant stage to grant output), in flight (past the grant output), done
+  -- parked on a link, pending wake, in the wake stages, queued, popped by the grant stage
+  entry_state_t: enum { ES_PARKED, ES_PENDING, ES_WAKING, ES_QUEUED, ES_GRANTED };
+
+  -- merged, picked (grant stages), in flight (past the grant output), done
   op_state_t: enum { OPS_NONE, OPS_MERGED, OPS_PICKED, OPS_FLIGHT, OPS_DONE };
 
   entry_rec: record
     valid: boolean;
     seq: seq_t;
+    state: entry_state_t;
+    queue: queue_t;
     hazard_wait: boolean;
     hazard_ptr: entry_t;
     tail: boolean;
     id_wait: boolean;
     id_ptr: entry_t;
+    id_at_append: boolean;
     id_tail: boolean;
     next: entry_t;
-    granted: boolean;
     refuse_mark: boolean;
   end;
 
@@ -69,15 +84,20 @@ type
 
   pick_rec: record
     valid: boolean;
-    src: src_t;
-    slot: slot_t;
+    queue: queue_t;
     refuse: boolean;
   end;
 
   grant_rec: record
     valid: boolean;
     entry: entry_t;
+    queue: queue_t;
     refuse: boolean;
+  end;
+
+  wake_rec: record
+    valid: boolean;
+    entry: entry_t;
   end;
 
   -- reference view of every arrival, indexed by merge order
@@ -111,11 +131,14 @@ var
   phase: phase_t;
   entries: array [entry_t] of entry_rec;
   free: array [entry_t] of boolean;
-  queues: array [src_t] of array [slot_t] of queue_rec;
-  head_ready: array [src_t] of array [slot_t] of boolean;
+  queues: array [queue_t] of queue_rec;
+  arb_count: array [queue_t] of depth_t;
   merge_s1: merge_rec;
   pick_q: pick_rec;
+  grant_g1: grant_rec;
   grant_q: grant_rec;
+  wake_w1: wake_rec;
+  wake_w2: wake_rec;
   slots: array [slot_t] of slot_rec;
   live_q: boolean;
   cmd: cmd_state_t;
@@ -129,6 +152,7 @@ var
   -- inputs of the current cycle
   in_arrive: boolean;
   in_entry: entry_t;
+  in_drain: wake_rec;
   in_pick: pick_rec;
   in_cpl_rd: entry_t;
   in_cpl_wr: entry_t;
@@ -142,6 +166,25 @@ end;
 function channel_of(k: kind_t): boolean;
 begin
   return k = K_READ;
+end;
+
+function class_of(k: kind_t): 0..NUM_CLASSES - 1;
+begin
+  switch k
+  case K_READ: return 0;
+  case K_WRITE: return 1;
+  else return 2;
+  endswitch;
+end;
+
+function class_queue(s: src_t; sl: slot_t; k: kind_t): queue_t;
+begin
+  return (s * NUM_SLOTS + sl) * NUM_CLASSES + class_of(k);
+end;
+
+function slot_of_queue(qu: queue_t): slot_t;
+begin
+  return (qu / NUM_CLASSES) % NUM_SLOTS;
 end;
 
 function same_id_group(a: seq_t; b: seq_t): boolean;
@@ -159,14 +202,29 @@ begin
   return entries[e].valid & ops[entries[e].seq].state = OPS_FLIGHT;
 end;
 
-function head_mark(s: src_t; sl: slot_t): boolean;
+function refuse_queue(qu: queue_t): boolean;
 begin
-  return entries[queues[s][sl].head].refuse_mark;
+  return qu = REFUSE_QUEUE | !usable(slot_of_queue(qu));
+end;
+
+function queued_in(qu: queue_t): depth_t;
+var n: depth_t;
+begin
+  n := 0;
+  for e: entry_t do
+    if entries[e].valid then
+      if entries[e].state = ES_QUEUED & entries[e].queue = qu then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  return n;
 end;
 
 function quiescent(): boolean;
 begin
-  return !merge_s1.valid & !pick_q.valid & !grant_q.valid &
+  return !merge_s1.valid & !pick_q.valid & !grant_g1.valid & !grant_q.valid &
+    !wake_w1.valid & !wake_w2.valid &
     (cmd = CMD_IDLE | cmd = CMD_FINISHED) &
     forall e: entry_t do !entries[e].valid end &
     forall q: seq_t do ops[q].state = OPS_NONE | (ops[q].state = OPS_DONE & isundefined(ops[q].key_held)) end;
@@ -195,10 +253,56 @@ begin
   assert slots[ops[q].slot].epoch = ops[q].epoch "key use under another binding";
 end;
 
+procedure clear_entry(f: entry_t);
+begin
+  entries[f].valid := false;
+  undefine entries[f].seq;
+  undefine entries[f].state;
+  undefine entries[f].queue;
+  undefine entries[f].hazard_wait;
+  undefine entries[f].hazard_ptr;
+  undefine entries[f].tail;
+  undefine entries[f].id_wait;
+  undefine entries[f].id_ptr;
+  undefine entries[f].id_at_append;
+  undefine entries[f].id_tail;
+  undefine entries[f].next;
+  undefine entries[f].refuse_mark;
+end;
+
+-- append to the tail of the entry's queue, and release id successors parked on the append
+procedure append(e: entry_t);
+var qu: queue_t;
+begin
+  qu := entries[e].queue;
+  assert entries[e].valid & !entries[e].hazard_wait & !entries[e].id_wait "append of an entry that is not ready";
+  if queues[qu].busy then
+    entries[queues[qu].tail].next := e;
+    queues[qu].tail := e;
+  else
+    queues[qu].busy := true;
+    queues[qu].head := e;
+    queues[qu].tail := e;
+  endif;
+  undefine entries[e].next;
+  entries[e].state := ES_QUEUED;
+  arb_count[qu] := arb_count[qu] + 1;
+  for f: entry_t do
+    if entries[f].valid & !isundefined(entries[f].id_wait) then
+      if entries[f].id_wait & entries[f].id_at_append & entries[f].id_ptr = e then
+        entries[f].id_wait := false;
+        undefine entries[f].id_ptr;
+        undefine entries[f].id_at_append;
+      endif;
+    endif;
+  endfor;
+end;
+
 procedure clear_inputs();
 begin
   undefine in_arrive;
   undefine in_entry;
+  undefine in_drain;
   undefine in_pick;
   undefine in_cpl_rd;
   undefine in_cpl_wr;
@@ -209,26 +313,16 @@ startstate
 begin
   phase := PH_REQUEST;
   for e: entry_t do
-    entries[e].valid := false;
-    undefine entries[e].seq;
-    undefine entries[e].hazard_wait;
-    undefine entries[e].hazard_ptr;
-    undefine entries[e].tail;
-    undefine entries[e].id_wait;
-    undefine entries[e].id_ptr;
-    undefine entries[e].id_tail;
-    undefine entries[e].next;
-    undefine entries[e].granted;
-    undefine entries[e].refuse_mark;
+    clear_entry(e);
     free[e] := true;
   endfor;
+  for qu: queue_t do
+    queues[qu].busy := false;
+    undefine queues[qu].head;
+    undefine queues[qu].tail;
+    arb_count[qu] := 0;
+  endfor;
   for s: src_t do
-    for sl: slot_t do
-      queues[s][sl].busy := false;
-      undefine queues[s][sl].head;
-      undefine queues[s][sl].tail;
-      head_ready[s][sl] := false;
-    endfor;
     arrivals[s] := 0;
   endfor;
   merge_s1.valid := false;
@@ -239,12 +333,20 @@ begin
   undefine merge_s1.id_valid;
   undefine merge_s1.id_ptr;
   pick_q.valid := false;
-  undefine pick_q.src;
-  undefine pick_q.slot;
+  undefine pick_q.queue;
   undefine pick_q.refuse;
+  grant_g1.valid := false;
+  undefine grant_g1.entry;
+  undefine grant_g1.queue;
+  undefine grant_g1.refuse;
   grant_q.valid := false;
   undefine grant_q.entry;
+  undefine grant_q.queue;
   undefine grant_q.refuse;
+  wake_w1.valid := false;
+  undefine wake_w1.entry;
+  wake_w2.valid := false;
+  undefine wake_w2.entry;
 
   for sl: slot_t do
     slots[sl].bound := true;
@@ -277,10 +379,12 @@ begin
   clear_inputs();
 end;
 
--- inputs 1: arrival into merge stage 0, and the arbiter pick
+-- inputs 1: arrival into merge stage 0
 ruleset s: src_t; k: kind_t; l: line_t; sl: slot_t; a: entry_t do
   rule "arrive"
-    phase = PH_REQUEST & arrivals[s] < (s = 0 ? SRC0_ARRIVALS : SRC1_ARRIVALS) & free[a] &
+    phase = PH_REQUEST & isundefined(in_arrive) &
+    arrivals[s] < (s = 0 ? SRC0_ARRIVALS : SRC1_ARRIVALS) & free[a] &
+    (SCENARIO = 1 | k != K_PWRITE) &
     forall f: entry_t do (f < a) -> !free[f] end
   ==>
   begin
@@ -294,44 +398,60 @@ ruleset s: src_t; k: kind_t; l: line_t; sl: slot_t; a: entry_t do
     ops[merge_count].key_held := false;
     in_arrive := true;
     in_entry := a;
-    phase := PH_COMPLETE;
   end;
 end;
 
 rule "no arrival"
-  phase = PH_REQUEST
+  phase = PH_REQUEST & isundefined(in_arrive)
 ==>
 begin
   in_arrive := false;
+end;
+
+-- the wake stage takes one pending entry per cycle, in an order the model leaves free
+ruleset d: entry_t do
+  rule "drain"
+    phase = PH_REQUEST & !isundefined(in_arrive) & entries[d].valid & entries[d].state = ES_PENDING
+  ==>
+  begin
+    in_drain.valid := true;
+    in_drain.entry := d;
+    phase := PH_COMPLETE;
+  end;
+end;
+
+rule "no drain"
+  phase = PH_REQUEST & !isundefined(in_arrive) &
+  !exists f: entry_t do entries[f].valid & entries[f].state = ES_PENDING end
+==>
+begin
+  in_drain.valid := false;
+  undefine in_drain.entry;
   phase := PH_COMPLETE;
 end;
 
--- the arbiter: refusals first, normal picks only for slots without hold
-ruleset s: src_t; sl: slot_t do
+-- the arbiter: refusals first, normal picks only for slots without hold, from its own counts
+ruleset qu: queue_t do
   rule "pick"
-    phase = PH_COMPLETE & isundefined(in_pick.valid) & head_ready[s][sl] &
-    ((!usable(sl) | head_mark(s, sl)) |
-     (!slots[sl].hold &
-      !exists s2: src_t do exists sl2: slot_t do
-        head_ready[s2][sl2] & (!usable(sl2) | head_mark(s2, sl2)) end end))
+    phase = PH_COMPLETE & isundefined(in_pick.valid) & arb_count[qu] > 0 &
+    (refuse_queue(qu) |
+     (!slots[slot_of_queue(qu)].hold &
+      !exists q2: queue_t do arb_count[q2] > 0 & refuse_queue(q2) end))
   ==>
   begin
     in_pick.valid := true;
-    in_pick.src := s;
-    in_pick.slot := sl;
-    in_pick.refuse := !usable(sl) | head_mark(s, sl);
+    in_pick.queue := qu;
+    in_pick.refuse := refuse_queue(qu);
   end;
 end;
 
 rule "no pick"
   phase = PH_COMPLETE & isundefined(in_pick.valid) &
-  !exists s2: src_t do exists sl2: slot_t do
-    head_ready[s2][sl2] & (!usable(sl2) | head_mark(s2, sl2)) end end
+  !exists q2: queue_t do arb_count[q2] > 0 & refuse_queue(q2) end
 ==>
 begin
   in_pick.valid := false;
-  undefine in_pick.src;
-  undefine in_pick.slot;
+  undefine in_pick.queue;
   undefine in_pick.refuse;
 end;
 
@@ -361,13 +481,16 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
   ==>
   var
     old: array [entry_t] of entry_rec;
+    old_queues: array [queue_t] of queue_rec;
     old_s1: merge_rec;
+    old_g1: grant_rec;
     old_keyuse: count_t;
     done: array [entry_t] of boolean;
     picked: entry_t;
     pick_entry: boolean;
     e: entry_t;
     q: seq_t;
+    qu: queue_t;
     hv: boolean;
     hp: entry_t;
     iv: boolean;
@@ -375,7 +498,9 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
     key_end_slot: slot_t;
   begin
     old := entries;
+    old_queues := queues;
     old_s1 := merge_s1;
+    old_g1 := grant_g1;
     old_keyuse := slots[0].keyuse;
     undefine picked;
 
@@ -405,17 +530,25 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       done[grant_q.entry] := true;
     endif;
 
-    -- grant stage: the registered pick takes its queue head
+    -- grant stage g0: the registered pick takes the head, or the second entry behind a pop in g1
     pick_entry := false;
     if pick_q.valid then
-      if !queues[pick_q.src][pick_q.slot].busy then
-        error "pick of an empty queue";
+      qu := pick_q.queue;
+      if FWD_POP & old_g1.valid & old_g1.queue = qu then
+        if old_queues[qu].tail = old_g1.entry then
+          error "pick of a queue whose last entry is being popped";
+        endif;
+        picked := old[old_g1.entry].next;
+      else
+        if !old_queues[qu].busy then
+          error "pick of an empty queue";
+        endif;
+        picked := old_queues[qu].head;
       endif;
-      picked := queues[pick_q.src][pick_q.slot].head;
       pick_entry := true;
       q := entries[picked].seq;
-      if !entries[picked].valid | entries[picked].granted then
-        error "pick of an entry that is not waiting";
+      if !entries[picked].valid | entries[picked].state != ES_QUEUED | entries[picked].queue != qu then
+        error "pick of an entry that is not queued";
       endif;
       assert !entries[picked].hazard_wait "grant with an unfinished hazard predecessor";
       assert !entries[picked].id_wait "grant with an ungranted same-ID predecessor";
@@ -425,7 +558,7 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       assert forall o: seq_t do
         !(o < q & ops[o].state = OPS_MERGED & same_id_group(o, q))
       end "grant ahead of an older same-ID operation";
-      entries[picked].granted := true;
+      entries[picked].state := ES_GRANTED;
       entries[picked].id_tail := false;
       ops[q].state := OPS_PICKED;
       ops[q].refused := pick_q.refuse;
@@ -436,26 +569,36 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
         assert ops[q].merge_epoch = 0 | ops[q].merge_epoch = ops[q].epoch
           "operation granted under a later binding of its slot";
         assert !ops[q].merged_closing "operation merged during a release granted with a key";
+        assert !entries[picked].refuse_mark "entry with the refuse mark granted with a key";
         ops[q].key_held := true;
         slots[ops[q].slot].keyuse := slots[ops[q].slot].keyuse + 1;
       endif;
-      if queues[pick_q.src][pick_q.slot].tail = picked then
-        queues[pick_q.src][pick_q.slot].busy := false;
-        undefine queues[pick_q.src][pick_q.slot].head;
-        undefine queues[pick_q.src][pick_q.slot].tail;
-      else
-        queues[pick_q.src][pick_q.slot].head := entries[picked].next;
-      endif;
-      undefine entries[picked].next;
-      -- wake same-ID successors
+      -- wake id successors parked on the pick
       for f: entry_t do
         if entries[f].valid & !isundefined(entries[f].id_wait) then
           if entries[f].id_wait & entries[f].id_ptr = picked then
+            assert !entries[f].id_at_append "id successor in the same queue parked at the pick";
             entries[f].id_wait := false;
             undefine entries[f].id_ptr;
+            undefine entries[f].id_at_append;
           endif;
         endif;
       endfor;
+    endif;
+
+    -- grant stage g1: advance the head of the queue popped in g0 one cycle ago
+    if old_g1.valid then
+      qu := old_g1.queue;
+      if old_queues[qu].tail = old_g1.entry then
+        queues[qu].busy := false;
+        undefine queues[qu].head;
+        undefine queues[qu].tail;
+      else
+        queues[qu].head := old[old_g1.entry].next;
+      endif;
+      if entries[old_g1.entry].valid then
+        undefine entries[old_g1.entry].next;
+      endif;
     endif;
 
     -- grant output: the tweak pipeline reads the key in this cycle
@@ -481,24 +624,15 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
     -- retire completed entries and wake their hazard successors
     for f: entry_t do
       if done[f] then
-        if !entries[f].valid | !entries[f].granted then
-          error "completion of an entry that is not live";
+        if !entries[f].valid | entries[f].state != ES_GRANTED then
+          error "completion of an entry that is not granted";
         endif;
         q := entries[f].seq;
         assert forall o: seq_t do !(o < q & is_live_seq(o) & ops[o].line = ops[q].line) end
           "same-line operations complete out of arrival order";
+        assert !(grant_g1.valid & grant_g1.entry = f) "completion of an entry still in the grant stages";
         ops[q].state := OPS_DONE;
-        entries[f].valid := false;
-        undefine entries[f].seq;
-        undefine entries[f].hazard_wait;
-        undefine entries[f].hazard_ptr;
-        undefine entries[f].tail;
-        undefine entries[f].id_wait;
-        undefine entries[f].id_ptr;
-        undefine entries[f].id_tail;
-        undefine entries[f].next;
-        undefine entries[f].granted;
-        undefine entries[f].refuse_mark;
+        clear_entry(f);
         free[f] := true;
       endif;
     endfor;
@@ -513,14 +647,26 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       endif;
     endfor;
 
-    -- merge stage 1: write the entry, link it and append it to its queue
+    -- append lane w: the entry leaving the wake stages goes ahead of the merge lane
+    if wake_w2.valid then
+      if entries[wake_w2.entry].state != ES_WAKING then
+        error "wake stage holds an entry that is not waking";
+      endif;
+      append(wake_w2.entry);
+    endif;
+
+    -- merge stage 1: write the entry and its links, append it on lane m when it is ready
     if merge_s1.valid then
       e := merge_s1.entry;
       q := merge_s1.seq;
       entries[e].valid := true;
       entries[e].seq := q;
-      entries[e].granted := false;
       entries[e].refuse_mark := slots[ops[q].slot].closing;
+      if slots[ops[q].slot].closing then
+        entries[e].queue := REFUSE_QUEUE;
+      else
+        entries[e].queue := class_queue(ops[q].src, ops[q].slot, ops[q].kind);
+      endif;
       ops[q].merged_closing := slots[ops[q].slot].closing;
       if usable(ops[q].slot) then
         ops[q].merge_epoch := slots[ops[q].slot].epoch;
@@ -541,23 +687,47 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       endif;
       entries[e].id_wait := false;
       undefine entries[e].id_ptr;
+      undefine entries[e].id_at_append;
       if merge_s1.id_valid then
-        if !(pick_entry & picked = merge_s1.id_ptr) then
+        ip := merge_s1.id_ptr;
+        if ID_APPEND_RELEASE & entries[ip].queue = entries[e].queue then
+          -- a same-queue predecessor already queued is ahead in queue order
+          if !(entries[ip].state = ES_QUEUED | entries[ip].state = ES_GRANTED) then
+            entries[e].id_wait := true;
+            entries[e].id_ptr := ip;
+            entries[e].id_at_append := true;
+          endif;
+        elsif !(pick_entry & picked = ip) then
           entries[e].id_wait := true;
-          entries[e].id_ptr := merge_s1.id_ptr;
+          entries[e].id_ptr := ip;
+          entries[e].id_at_append := false;
         endif;
-        if entries[merge_s1.id_ptr].valid then
-          entries[merge_s1.id_ptr].id_tail := false;
+        if entries[ip].valid then
+          entries[ip].id_tail := false;
         endif;
       endif;
-      if queues[ops[q].src][ops[q].slot].busy then
-        entries[queues[ops[q].src][ops[q].slot].tail].next := e;
-        queues[ops[q].src][ops[q].slot].tail := e;
+      if entries[e].hazard_wait | entries[e].id_wait then
+        entries[e].state := ES_PARKED;
       else
-        queues[ops[q].src][ops[q].slot].busy := true;
-        queues[ops[q].src][ops[q].slot].head := e;
-        queues[ops[q].src][ops[q].slot].tail := e;
+        entries[e].state := ES_QUEUED;
+        append(e);
       endif;
+    endif;
+
+    -- parked entries whose last link cleared in this cycle become pending
+    for f: entry_t do
+      if entries[f].valid then
+        if entries[f].state = ES_PARKED & !entries[f].hazard_wait & !entries[f].id_wait then
+          entries[f].state := ES_PENDING;
+        endif;
+      endif;
+    endfor;
+
+    -- wake stages, the chosen pending entry enters w1
+    wake_w2 := wake_w1;
+    wake_w1 := in_drain;
+    if in_drain.valid then
+      entries[in_drain.entry].state := ES_WAKING;
     endif;
 
     -- merge stage 0: compare the line and the ID group, forwarding from stage 1
@@ -588,7 +758,7 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       else
         for f: entry_t do
           if old[f].valid & !(FWD_PICK & pick_entry & picked = f) then
-            if old[f].id_tail & !old[f].granted & same_id_group(old[f].seq, q) then
+            if old[f].id_tail & old[f].state != ES_GRANTED & same_id_group(old[f].seq, q) then
               iv := true;
               ip := f;
             endif;
@@ -618,34 +788,26 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       undefine merge_s1.id_ptr;
     endif;
 
-    -- grant output register
+    -- grant registers
     if pick_entry then
-      grant_q.valid := true;
-      grant_q.entry := picked;
-      grant_q.refuse := pick_q.refuse;
+      grant_g1.valid := true;
+      grant_g1.entry := picked;
+      grant_g1.queue := pick_q.queue;
+      grant_g1.refuse := pick_q.refuse;
     else
-      grant_q.valid := false;
-      undefine grant_q.entry;
-      undefine grant_q.refuse;
+      grant_g1.valid := false;
+      undefine grant_g1.entry;
+      undefine grant_g1.queue;
+      undefine grant_g1.refuse;
     endif;
+    grant_q := old_g1;
 
-    -- pick register
+    -- pick register, the arbiter count falls with its own pick
     pick_q := in_pick;
-
-    -- head ready, cleared for the queue picked in this cycle
-    for s: src_t do
-      for sl: slot_t do
-        head_ready[s][sl] := queues[s][sl].busy;
-        if queues[s][sl].busy then
-          if entries[queues[s][sl].head].hazard_wait | entries[queues[s][sl].head].id_wait then
-            head_ready[s][sl] := false;
-          endif;
-        endif;
-        if in_pick.valid & in_pick.src = s & in_pick.slot = sl then
-          head_ready[s][sl] := false;
-        endif;
-      endfor;
-    endfor;
+    if in_pick.valid then
+      assert arb_count[in_pick.queue] > 0 "arbiter count underflow";
+      arb_count[in_pick.queue] := arb_count[in_pick.queue] - 1;
+    endif;
 
     -- key store: hold and drain, or close, drain, zeroize and wait for the table
     switch cmd
@@ -730,10 +892,21 @@ end;
 invariant "no entry both free and live"
   forall e: entry_t do !(free[e] & entries[e].valid) end;
 
-invariant "queued entries are valid"
-  forall s: src_t do forall sl: slot_t do
-    queues[s][sl].busy -> entries[queues[s][sl].head].valid
-  end end;
+invariant "queue heads are valid entries of the queue"
+  forall qu: queue_t do
+    queues[qu].busy -> (entries[queues[qu].head].valid & entries[queues[qu].head].queue = qu &
+      entries[queues[qu].tail].valid & entries[queues[qu].tail].queue = qu)
+  end;
+
+invariant "arbiter count matches the queued entries"
+  forall qu: queue_t do
+    arb_count[qu] + ((pick_q.valid & pick_q.queue = qu) ? 1 : 0) = queued_in(qu)
+  end;
+
+invariant "parked entries wait on a link"
+  forall e: entry_t do
+    (entries[e].valid & entries[e].state = ES_PARKED) -> (entries[e].hazard_wait | entries[e].id_wait)
+  end;
 
 invariant "key use count matches granted operations"
   forall sl: slot_t do slots[sl].keyuse = key_holders(sl) end;
