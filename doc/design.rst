@@ -30,13 +30,15 @@ Units
      - AXI4 slave. Trackers, arrival queue with timestamps, burst answers, per-ID
        response order, R and B output buffers
    * - Op table
-     - ``smie_optable``, ``smie_optable_merge``, ``smie_optable_queues``
-     - Merge of five sources, 256 entries, hazard and ID links, queues per
-       source, slot and channel, grant stage, refusal output, completions
+     - ``smie_optable``, ``smie_optable_merge``, ``smie_optable_wake``,
+       ``smie_optable_lists``, ``smie_list_pkg``
+     - Merge of five sources, 256 entries, hazard and ID links, wake stages,
+       ready lists per source, slot and class, grant stages, refusal output,
+       completions
    * - Arbiter
-     - ``smie_arb``, ``smie_arb_source``
-     - Two-level deficit round robin, refusal picks, caps, credits, MAC-slot
-       meter
+     - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``
+     - List counts, tree of registered partial picks, two-level deficit round
+       robin, refusal picks, caps, credits, MAC-slot meter
    * - Key store
      - ``smie_keystore``, ``smie_keystore_keyuse``
      - Slot table, key RAM copies, key-use counters, BIND, RELEASE and KEYLOAD
@@ -103,28 +105,154 @@ Channel is read for OP_READ and write for OP_WRITE and OP_PWRITE. Maintenance
 operations have no ID link. An entry that merges while its slot is closing is
 marked refused, and the mark stays set after a rebind.
 
-The merge takes two stages. Stage 0 allocates the entry and compares against the
-registered table, and stage 1 writes the entry, its links, its refused mark and
-its place in the queue. Stage 0 therefore forwards three events of its own
-cycle: an arrival in stage 1 with the same line or ID group is a predecessor, an
-entry completing in this cycle is no hazard predecessor, and an entry popped by
-the grant stage in this cycle is no ID predecessor. Stage 1 drops a link whose
-predecessor completes (hazard) or is popped (ID) in its cycle, and a pop of a
-queue's last entry together with an append leaves the new entry as head and
-tail. The refused mark is needed for safety as well as progress, because the
-registered live query can miss an entry still in the merge stages when a
-release frees its slot. The models behind these rules are described in
-``doc/ordering.rst``.
+An entry with a link is parked and takes no place in any list. It joins a
+ready list only when it has no unfinished hazard predecessor and no ungranted
+ID predecessor, so a waiting operation never blocks another. Ready entries of
+one list are granted in the order they were appended, which can differ from
+arrival order. Same-line order is kept by the hazard links and same-ID order by
+the ID links, and AXI leaves other requests unordered.
 
-Entries wait in FIFO queues threaded through the table, one per source, slot
-and channel, 640 queues in all. The read channel holds OP_READ, OP_SCRUB and
-OP_RAW and the write channel holds the kinds that need a write-queue entry. The
-split keeps a write that waits for a write-queue credit from blocking the reads
-of its slot. It changes no ordering rule, because same-line order is kept by the
-hazard links and the AXI read and write channels are not ordered against each
-other. A queue's head is ready when it has no unfinished hazard predecessor and
-no ungranted ID predecessor. A hazard successor is woken when
-its predecessor completes, and an ID successor when its predecessor is picked.
+The requirements place same-line serialization in a 64-entry address table.
+Here it is done by the line compare array of the op table itself, which holds
+the line of every one of the 256 entries. A separate table would need its own
+allocation, a stall when full and a second compare for every merge, and the
+op table already compares every entry in every cycle for the ID links.
+
+Ready lists
+^^^^^^^^^^^
+
+The ready lists are FIFO lists threaded through the entries. There is one list
+for each source, slot and class (960 lists), one write-back list for each slot
+and one refusal list, 1,025 in all. Every entry of a list has the same MAC
+cost, credits and cap, so the arbiter needs only the number of entries of each
+list and never the kind of its head.
+
+=============  ==============  ===============  ========  ==========================  ==========
+Class          Port            Maintenance      Cost      Credits                     Cap
+=============  ==============  ===============  ========  ==========================  ==========
+Read           OP_READ         OP_SCRUB         1         AR                          ``max_rd``
+Write          OP_WRITE        OP_INIT          1         Write tag, write queue      ``max_wr``
+Partial        OP_PWRITE       OP_RAW           2 or 0    AR and write queue, or AR   ``max_wr``
+Write-back     none            OP_WBACK         1         Write tag, write queue      none
+=============  ==============  ===============  ========  ==========================  ==========
+
+Costs, credits and caps of the Partial class are those of OP_PWRITE for a port
+and of OP_RAW for the maintenance source. Maintenance operations are not capped.
+A ready entry with the refused mark joins the refusal list instead of its class
+list. A slot has at most one correction job and therefore one write-back at a
+time, but a write-back of a released job can still be waiting at the merge when
+a new job of the rebound slot issues its own, so the write-back target is a
+list like the others. The list of an entry is fixed in merge stage 1 from its
+source, slot, kind and refused mark, and the list index is class x 320 +
+source x 64 + slot, then 960 + slot for write-backs and 1,024 for refusals.
+
+=====================  ===========  ===================================================
+Table                  Size         Access per cycle
+=====================  ===========  ===================================================
+Head                   1,025 x 8    Read by g0, written by g1 and by both append lanes
+Tail                   1,025 x 8    Read and written by both append lanes, read by g1
+Nonempty               1,025 x 1    As the head table
+Next                   256 x 8      Written by both append lanes, read by g0 and g1
+Pending                256 x 1      Set by any number of wakes, one cleared by w0
+=====================  ===========  ===================================================
+
+The head and tail tables are larger than 4,096 bits and still stay in flops,
+because they take up to three writes per cycle (two appends and the head
+advance) where ``smie_ram_1r1w`` has one write port, and g1 reads the tail in
+the same cycle as both lanes. The next table takes two writes per cycle. The
+line and ID compare arrays (256 x 34 and 256 x 12) compare every entry in every
+cycle and are flops for the same reason. The line compare array is the largest
+flop array.
+
+Entry states
+^^^^^^^^^^^^
+
+=========  ===========================================================
+State      Meaning
+=========  ===========================================================
+Parked     Merged with at least one link still set
+Pending    Both links clear, waiting for the wake stages
+Waking     In wake stage w1 or w2
+Queued     In its list (class, write-back or refusal list)
+Granted    Popped by grant stage g0, live until it completes
+=========  ===========================================================
+
+Each cycle the op table takes one merge, up to four completions and one pick.
+Their effects on the entries at the clock edge are listed below. All of them
+read the registered state of the cycle.
+
+=========================  ==========================================================
+Event                      Effect
+=========================  ==========================================================
+Merge stage 1              Writes the entry and its links. An entry without links
+                           is appended on lane M, or made pending (see below)
+Completion (up to four)    Frees the entry and clears the hazard wait of its
+                           hazard successor
+Pick, grant stage g0       Marks the popped entry granted and clears its ID tail
+                           bit
+Grant stage g1             Advances the head of the list popped in g0 one cycle
+                           before, and clears the ID wait of the ID successor of
+                           the popped entry when that successor waits on the pick
+Wake stage w0              Takes the waiting ID successor of the entry in w1 when
+                           its only wait is on that entry, otherwise one pending
+                           entry in round-robin order over the 256, into w1
+Wake stage w1              Reads the list of the entry, and clears the ID wait of
+                           its ID successor when that successor waits on the append
+Wake stage w2              Appends the entry on lane W
+Append (lane W or lane M)  Marks the entry queued and raises the count of its list
+                           in the arbiter at the same edge
+Link cleared               A parked entry whose last wait cleared in this cycle
+                           becomes pending, unless w0 takes it in that cycle
+=========================  ==========================================================
+
+An ID successor waits on the append of its predecessor when both go to the
+same list, and on its pick otherwise. Lane W appends in wake-stage order, so a
+successor that enters w1 after its predecessor is appended after it. The wait
+on the append is therefore released when the predecessor is in w1, and w0 takes
+such a successor in the next cycle ahead of the round robin, so a chain of
+same-ID requests of one list leaves a hazard behind at one entry per cycle.
+Merge stage 1 resolves a same-list ID predecessor from its registered state: a
+predecessor that is queued or in w2 lets the new entry append on lane M in the
+same cycle, because lane W goes ahead of lane M in one list. A predecessor in
+w1 makes the new entry pending without a link. Otherwise the link is set and
+released by the predecessor's w1. An ID link to another list is dropped when
+the predecessor is granted and otherwise released by its g1.
+
+Both lanes can append in one cycle. When both append to a list whose only entry
+g1 pops in the same cycle, the lane-W entry becomes the head and the lane-M
+entry follows it.
+
+Wakes are level changes of per-entry bits and not messages, so none is lost. A
+completion clears the hazard wait of one entry, g1 and w1 clear the ID wait of
+one entry each, and any number of these clears land in one cycle on different
+bits or on the two bits of one entry. The entry becomes pending at the edge
+where its last wait clears, whichever event clears it, and the pending bit
+stays set until w0 takes it. In the worst cycle four completions clear four
+hazard waits, g1 and w1 clear one ID wait each, lane W appends one entry and
+merge stage 1 appends a ready arrival on lane M. The entries concerned are
+distinct, and the pending ones drain one per cycle. A merge cannot lose a wake
+either, because every release event that merge stage 1 could miss (a
+completion, a grant, an entry in w1) is read from its registered state in that
+stage, and a link is set only to a predecessor whose release still lies ahead.
+
+The wake stages take at most one entry per cycle, which is enough because every
+entry becomes ready once and arrivals merge at most one per cycle. A pending
+entry waits at most 256 cycles behind the round-robin pointer, or longer only
+while w0 serves same-ID chains, which are bounded by the entries behind them.
+
+Merge stages
+^^^^^^^^^^^^
+
+The merge takes two stages. Stage 0 compares against the registered table and
+takes the refused mark from the closing bit of the slot, one cycle after the
+arrival is accepted. Stage 1 writes the entry, its links, its refused mark and
+its list. Stage 0 forwards two events of its own cycle: an arrival in stage 1
+with the same line or ID group is the predecessor, and an entry completing in
+this cycle is no hazard predecessor. Stage 1 drops a hazard link whose predecessor completes
+in its cycle and resolves the ID link as described above. The refused mark is
+needed for safety as well as progress, because the registered live query can
+miss an entry still in the merge stages when a release frees its slot. The
+models behind these rules are described in ``doc/ordering.rst``.
 
 =============================  ================================================
 Completion event               Operations completed
@@ -135,41 +263,125 @@ Partial write fails its read   PWRITE (``wpath_optable_cpl``)
 Refusal output                 Every refused operation
 =============================  ================================================
 
-Up to four completions are taken per cycle. The op table answers the key store's
-release query with ``optable_keystore_slot_live``, which is set while a valid
-entry of the queried slot without the refused mark exists.
+The op table answers the key store's release query with
+``optable_keystore_slot_live``, which is set while a valid entry of the queried
+slot without the refused mark exists, or while the maintenance source offers an
+arrival of the slot that the op table has not yet taken. Parked, pending,
+waking, queued and granted entries all count. The maintenance arrival counts
+because an init line or write-back issued before the release was seen could
+otherwise wait for a free entry until after a rebind and merge without the
+mark. It merges with the mark while the slot is closing, so the wait ends when
+an entry frees. A release that closes a slot with parked operations waits for
+them, because each one becomes ready when its predecessors finish, is picked as
+a refusal from its class list (the slot is no longer usable), and completes.
+
+Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
+the merge, wake and grant stage valid bits, and, in the arbiter, the list
+counts, candidate registers of a0, a1 and a2, the pick history, pointers,
+deficits, meter, credit and cap counters. The head, tail, next and entry field
+tables need no reset, because only entries and lists marked valid, queued or
+nonempty are read.
+
+The correction search drives ``search_optable_wback_stale``, one level per slot.
+A write-back whose slot has the bit set is picked as a refusal, like an entry
+with the refused mark, and nothing is written. The search takes its result from
+the output that carries the write-back: ``optable_tweak_grant`` means it was
+written (FIXED) and ``optable_refuse`` means it was not (STALE), whatever its
+own stale bit shows at that time, because the bit can change between the pick
+and the grant output.
 
 Arbiter
 ~~~~~~~
 
-The arbiter picks one queue head per cycle in three registered stages. The
-first registers the eligibility of every queue. The second (``smie_arb_source``,
-one per source) chooses a slot and channel of its source, and the read and write
-heads of a slot take turns and share the slot's deficit. The third chooses the
-source and checks caps, credits, meter, hold and usable exactly against the
-picks still in flight. A queue picked in either of the two previous cycles is
-masked, because its new head is not yet known, so one queue is picked at most
-every third cycle.
+The arbiter keeps a count of the queued entries of every list (1,025 counts of
+9 bits). The counts are flops, because two appends and one pick update them in
+every cycle. A count rises at the edge of an append and falls at the edge after
+the pick (``pick_q``), and a2 subtracts the picks not yet counted, so it is
+exact for the picks without any window. A list can therefore be picked in
+consecutive cycles for as long as its count stays above zero, and grant stage
+g0 takes the second entry of a list popped one cycle before (see `Grant path`_).
+The initializer, which issues all its lines through one Write list of the
+maintenance source, can be granted a line in every cycle that its weight and
+the meter allow.
 
-A head whose slot is not usable (unbound, without a key, or closing) or that
-carries the refused mark is picked as a refusal, ahead of normal picks and in
-round-robin order, without weight, cap, credit or meter. It still needs a ready
-head, so it waits for its hazard and ID predecessors like any operation. A
-normal pick needs all of these:
+The pick is a tree of registered partial picks in three stages.
 
-- a ready head of a usable slot without a key-load hold,
+=====  ===================================  =====================================
+Stage  Inputs                               Output register
+=====  ===================================  =====================================
+a0     Counts, slot state, cap and credit   One candidate per group of eight
+       room as registered in this cycle     slots of a source (40)
+a1     Group candidates                     One candidate per source (5)
+a2     Source candidates, refusal list,     ``pick_q``
+       the picks of the last three cycles
+=====  ===================================  =====================================
+
+In a0 every slot leaf marks its nonempty lists as normal or refusal candidates.
+A list is a refusal candidate when its slot is not usable (unbound, without a
+key, or closing) or, for a write-back list, when the stale bit of its slot is
+set. It is a normal candidate when its slot is usable and without a key-load
+hold, its cap and credits have room as registered, and (for a write-back list)
+the stale bit is clear. The leaf takes a refusal first and otherwise turns round
+robin over its normal classes. The group then chooses a slot among its eight: a
+refusal first in round-robin order, otherwise a slot with a positive deficit,
+otherwise any, in round-robin order. a1 chooses among the eight group candidates
+of a source in the same order. A candidate carries its list, the list count
+saturated at 7, and whether its source had a slot with a positive deficit.
+
+The slot and group pointers of a0 and a1 advance at every choice they offer,
+not only at picks, so a source whose candidate is not picked offers another
+slot in the next cycle, and the deficits, which change only at picks, decide
+the shares. The class turn of a slot advances only at a pick of the slot, so
+that its reads and writes share its grants even when one class is offered more
+often.
+
+a2 serves six requesters: the five source candidates and the refusal list. A
+requester is eligible when its candidate passes the exact checks below, and the
+refusal list when its count minus a pick of it in flight is above zero. The
+choice is a deficit round robin over the six, with the port weights, the
+maintenance weight and a weight of one for the refusal list. A normal pick is
+charged its MAC cost and a refusal is charged one slot, so refusals take their
+requester's share and never more. Among eligible requesters a positive deficit
+goes first in round-robin order. When no eligible requester is positive but a
+requester with a candidate still is, the pick is made among the eligible ones
+without a refill, so that a candidate that misses a check for a cycle keeps
+its share. Otherwise every requester is refilled by its quantum, a requester
+without a candidate keeps only its debt, and the pick is made among all
+eligible ones. A source offers its refusals
+ahead of its normal candidates, so the refusals of one source wait only for
+that source's turn.
+
+a2 checks every candidate exactly. The list count minus the picks of the same
+list made in the last three cycles must be above zero. A normal candidate also
+needs its slot usable and without hold as they are now, the stale bit clear for
+a write-back, the slot's current cap above its outstanding count plus a capped
+pick in ``pick_q`` of the same slot and cap, the credits of the class above a
+pick in ``pick_q`` that takes the same credit, a meter of at least one token
+and ``keystore_arb_tweak_block`` low. A refusal candidate must still meet the
+condition that made it one in a0: its slot not usable, or for a write-back the
+stale bit set. A candidate that fails is not picked in this cycle, and its
+source offers another candidate in the next. A normal candidate whose slot has
+become unusable or whose write-back has become stale is therefore never picked
+as normal.
+
+The credit counters and the cap counts change at the edge after the pick, when
+``pick_q`` is valid, and the list counts fall at the same edge. A refusal still
+needs a queued entry, so it waits for its hazard and ID predecessors like any
+operation. A normal pick needs all of these:
+
+- a queued entry of a usable slot without a key-load hold,
 - room under the slot's cap (``max_rd`` for OP_READ, ``max_wr`` for OP_WRITE and
   OP_PWRITE, maintenance not capped),
-- the credits of the operation kind (see `Credits and reservations`_),
+- the credits of the class (see `Credits and reservations`_),
 - at least one token in the MAC-slot meter,
 - ``keystore_arb_tweak_block`` low.
 
-Among normal candidates the first level picks a source by deficit round robin
-over the port and maintenance weights, and the second level picks a slot of that
-source by deficit round robin over the slot weights. Both levels charge the
-MAC-slot cost of the picked kind (``op_mac_cost``: 2 for OP_PWRITE, 0 for
-OP_RAW, 1 otherwise). A positive balance is kept up to one quantum when a source
-or slot runs dry.
+The slot deficits of a source are charged the MAC cost of a normal pick when
+``pick_q`` is valid, and all slots of the source are refilled at a pick whose
+source had no slot with a positive deficit. They reach a0 in the cycle after
+``pick_q``, so the slot choice can lag the charge by up to three picks, which
+stays within the one quantum that a balance may carry. A positive balance is
+kept up to one quantum when a source or slot runs dry.
 
 The meter gains one token per cycle up to a cap of 2. Any head is eligible
 while the meter holds at least one token, and the full cost is subtracted at the
@@ -178,20 +390,63 @@ terms with single-cost operations and is not starved by them, and over any
 interval the MAC pipeline is offered no more lines than it can take plus the
 cap.
 
+The estimates below count two-input gate levels from register to register and
+are checked by synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 78 12
+
+   * - Stage
+     - Longest path
+     - Levels
+   * - a0
+     - Count nonzero, eligibility, class turn, tiered eight-way round robin, candidate select
+     - 26
+   * - a1
+     - Tiered eight-way round robin, candidate select
+     - 18
+   * - a2
+     - Cap compare and slot select, count against three picks, six-way deficit round robin, pick select
+     - 28
+   * - m0
+     - Line compare (34 bits), tail and forward masks, 256-way encode
+     - 20
+   * - m1
+     - Predecessor state read (256 to 1), list compare, link and append decode
+     - 24
+   * - w0
+     - Round-robin find-first over 256 pending bits and encode, successor select
+     - 27
+   * - w1
+     - List of the entry (256 to 1)
+     - 12
+   * - w2
+     - Tail read (1,025 to 1), lane order, next and tail write decode
+     - 22
+   * - g0
+     - Head read (1,025 to 1) or next read (256 to 1), select, state update decode
+     - 20
+   * - g1
+     - Head advance, entry fields (256 to 1), slot domain and generation (64 to 1)
+     - 24
+
 Grant path
 ~~~~~~~~~~
 
 ==========  =================================  =================================
 Stage       Register                           Work
 ==========  =================================  =================================
-a0          ``queue_*_a1_q`` (arbiter)         Per-queue eligibility from heads,
-                                               slot state, caps and credits
-a1          ``pick_q`` (``arb_optable_pick``)  Meter, refusal first, two-level
-                                               DRR pick
-g0          ``grant_op_g1_q`` (op table)       Head entry of the picked queue,
-                                               ID wake-up
-g1          ``optable_tweak_grant`` or         Context with the slot's domain
-            ``optable_refuse``                 and generation of this cycle
+a0          ``group_cand_a1_q`` (arbiter)      Slot leaves and group choice
+a1          ``source_cand_a2_q``               Group choice of each source
+a2          ``pick_q`` (``arb_optable_pick``)  Six-way deficit round robin,
+                                               exact checks
+g0          ``grant_op_g1_q`` (op table)       Head of the picked list, or the
+                                               second entry behind g1, granted
+                                               mark
+g1          ``optable_tweak_grant`` or         Head advance, ID wake, context
+            ``optable_refuse``                 with the slot's domain and
+                                               generation of this cycle
 t0          ``key_ctx_s1_q`` (tweak)           Key RAM read of the slot
 t1 to t10   ``round_state_q[1..10]``           Whitening with round 1, rounds 2
                                                to 10, key step beside each
@@ -201,7 +456,16 @@ t10 out     tweak RAM write, FIFO push         {T, context} at the op index,
 
 A grant reaches the AR queue or the write-tag queue 13 cycles after its pick
 cycle. A refusal leaves at g1 to the read verifier (reads) or the write path
-(writes), and the entry completes in the same cycle.
+(writes), and the entry completes in the next cycle.
+
+When the list picked in g0 is the list popped by g1 in the same cycle, g0 takes
+``next`` of the entry in g1 instead of the head, which g1 is still writing. The
+arbiter picks a list in two consecutive cycles only when its count was at least
+two, so that entry is already linked. An entry appended to a list is in
+``pick_q`` four cycles after its append at the earliest (a0, a1, a2), a request
+that arrives ready is in ``pick_q`` six cycles after its arrival, and a
+same-ID successor in another list is in ``pick_q`` no earlier than eight cycles
+after its predecessor.
 
 MAC pipeline
 ~~~~~~~~~~~~
@@ -367,38 +631,248 @@ Maintenance source
 ------------------
 
 The initializer, the scrubber and the correction search present their
-operations through one arbitrated request port, source 4 of the op table. The
-initializer issues one OP_INIT per line of its job, in ascending order. The
-scrubber issues one OP_SCRUB per ``SCRUB_INTERVAL`` cycles while enabled. The
-search issues one OP_RAW for its line and, on a fixed result, one OP_WBACK with
-the corrected data. The maintenance weight sets the share of the source.
+operations through ``smie_maint``, which is source 4 of the op table. Each
+client holds its request until it is taken. ``smie_maint`` takes one request
+per cycle, round robin over the clients that have one, into its output
+register, and stamps it with the op table time of that cycle, which is the
+arrival of the operation. The initializer issues one OP_INIT per line of its
+job, in ascending order. The scrubber issues one OP_SCRUB per
+``SCRUB_INTERVAL`` cycles while enabled. The search issues one OP_RAW for its
+line and, on a fixed result, one OP_WBACK with the corrected data. The
+maintenance weight sets the share of the source, and its operations are not
+capped.
+
+Each client limits its operations in flight, so that maintenance never takes
+an op table entry that upstream traffic could need. The upstream trackers hold
+at most 192 entries (128 reads and 64 writes), which leaves 64 for the
+maintenance source.
+
+===========  =====  ===================  =====================================
+Client       Limit  In flight from       Until
+===========  =====  ===================  =====================================
+Initializer  48     Taken by the source  Downstream B (``dnport_maint_bdone``)
+                                         or refusal
+Scrubber     8      Taken by the source  MAC output or refusal
+Search       8      One per job          End of the raw read or write-back
+===========  =====  ===================  =====================================
+
+Job commands
+~~~~~~~~~~~~
+
+A CMD write of INIT_RANGE, CORRECT or SCRUB_REGION pushes its page into an
+eight-entry FIFO of the register block, and the head is checked in one cycle
+against the registered slot table (owner, ``keystore_slot_usable``, range).
+Commands are therefore checked in the order of their CMD writes across pages.
+An accepted INIT_RANGE waits in a valid and ready register until the
+initializer takes it, and the page stays busy until the initializer reports
+the end of its job. SCRUB_REGION and an accepted CORRECT are passed on as
+one-cycle pulses and complete at once. Each page keeps its correction result,
+data weight and flips, written only by the search result that names the page.
+
+Initializer
+~~~~~~~~~~~
+
+The register block hands the accepted INIT_RANGE jobs to ``smie_init`` in that
+order. The initializer queues them in an
+eight-entry page FIFO with the arguments held per page, which never fills
+because a page has one command at a time. One job runs at a time. The next line
+is loaded into the request register in the cycle the previous one is taken, so
+a line can be offered in every cycle while fewer than 48 are in flight.
+
+A job stops when the closing flag of its slot is seen or one of its lines is
+refused. No line is loaded after that, and the job ends with NOT_BOUND once its
+lines in flight have ended. A queued job whose slot shows the closing flag is
+marked cancelled, and it ends with NOT_BOUND as soon as it starts. A job that
+issued all its lines ends with OK once the last one has ended.
+
+Alone, the initializer is bound by its 48 lines in flight over a round trip of
+about 170 cycles with a 120-cycle memory (maintenance register, merge, arbiter,
+tweak, write-tag queue, MAC, write queue, memory). The rate measured by
+``top_init_rate`` is 0.283 lines per cycle for a 2,048-line job. Under full
+upstream load with all weights at 1 the source is owed a fifth of the MAC
+slots, but the longer round trip of a loaded write queue leaves the job at
+0.126 lines per cycle.
+
+Scrubber
+~~~~~~~~
+
+``smie_scrub`` keeps one region per domain in flops (slot, base, lines and a
+cursor). A SCRUB_REGION command writes the region of its page and clears the
+cursor, and zero lines clear its valid bit. A turn pointer visits the domains
+with a region in ascending order, and each read takes the line at base plus
+cursor and advances the cursor, which wraps to 0 at the region's end.
+
+A gap counter is loaded with the interval less one when the maintenance source
+takes a read, and counts down. A new read is loaded into the request register
+when the count reaches one, so reads are taken exactly ``SCRUB_INTERVAL``
+cycles apart when nothing waits. While ENABLE is clear the counter holds the
+full interval. An interval of 0 is treated as 1.
+
+A region is dropped when the closing flag of its slot is seen in this cycle or
+one of the two before. The register block checks the owner of a new region two
+cycles before the region is written, so a release that ends inside that window
+still removes it. With 8 reads in flight and a read round trip of about 170
+cycles, the scrubber makes at most about 0.05 reads per cycle however short the
+interval.
 
 Correction search
 ~~~~~~~~~~~~~~~~~
 
-The search engine has two block pipelines under K1 and one final pipeline under
-K2, ten round stages each, and a separate copy of the keys. After the raw read it
-computes T and the four unflipped block outputs E_i in a short prologue. A
-candidate that flips bits in some blocks needs new E_i only for those blocks.
-Pipeline B computes, every cycle, the block that holds the innermost flipped
-bit. Pipeline A runs ahead and computes the sums of the outer flipped bits'
-blocks once per outer index set, and these wait in a small FIFO. The final
-pipeline takes one lane sum per cycle, so one candidate is tested per cycle at
-every weight, apart from a bounded bubble when the outer indices change. The
-acceptance test and the result rules are given in ``doc/interface.rst``.
+The correction search (``smie_search``) holds up to eight jobs, one per
+domain, and one candidate engine that the jobs share in turns. The engine has
+three AES-128 pipelines of ten round stages, with the round keys expanded beside
+the state (``smie_search_aes``, built from ``smie_aes_round`` and
+``smie_aes_key_step``). Pipelines A and B run under K1 and the final pipeline
+under K2. The keys are read from the search key copy at the start of each turn
+and are held in flops only for that turn. When the turn ends they are cleared,
+together with every round key left in the pipelines.
 
-A job keeps a stale flag from its raw read's grant. The flag is set by a grant
-of OP_WRITE, OP_INIT or OP_WBACK to the job's line, by a passing MAC output of
-an OP_PWRITE (``merged`` clear) to the line, and by the hold or closing flag of
-the job's slot. A refusal does not set it. The arbiter picks the write-back of
-a stale job as a refusal, so nothing is written. A release of the slot ends a
-searching job at once.
+=====================  ==========================================================
+Module                 Content
+=====================  ==========================================================
+``smie_search``        Pipeline B, final pipeline, compare stage, ``cand_accept``
+``smie_search_jobs``   Job table, stale watch, raw read and write-back requests,
+                       line store, results
+``smie_search_ctrl``   Turns, key read, prologue (T and the unflipped blocks)
+``smie_search_ahead``  Walk of the outer index sets, pipeline A, run-ahead FIFO
+``smie_search_feed``   Search order, outer sums, pipeline B input
+``smie_search_aes``    Ten-round pipeline with flush and round-key wipe
+``smie_search_pkg``    Candidate position and the search order functions
+=====================  ==========================================================
 
-Jobs of different domains take turns of 4,096 candidates. The pipelines are
-drained at a turn boundary only when another job is waiting. A weight-2 job
-tests 1 + 512 + 130,816 = 131,329 candidates. With the raw read (about 140
-cycles) and the prologue and drain (about 40 cycles) it takes about 131,500
-cycles, within the target of 135,000.
+Candidate arithmetic
+^^^^^^^^^^^^^^^^^^^^
+
+A candidate of weight j flips the bit indices i_1 < ... < i_j. The last one is
+the inner index c, in block k. The others are the outer indices, the first
+being a in block ka and the last outer index being in block kb (kb = ka at
+weight 2, the block of the second index at weight 3). The prologue gives the
+tweak powers T·x^i, the unflipped block outputs E_i and their sum S_0. The lane
+sum of a candidate is
+
+.. math::
+
+   S = O \oplus \mathrm{AES}_{K1}(B_k \oplus T x^k \oplus m_k)
+
+where m_k holds every flip of the candidate in block k, and O is the sum of the
+other three blocks with their outer flips. Pipeline B computes the AES term, one
+candidate per cycle, and O rides beside it. O depends only on the outer set and
+on k:
+
+===========  ==================================================================
+Weight       O
+===========  ==================================================================
+0            S_0 ^ E_0, with k = 0 and no flip, so that S = S_0
+1            S_0 ^ E_k
+2 and 3      P when k = kb, and P ^ F ^ E_k when k > kb
+===========  ==================================================================
+
+P is the sum of all blocks other than kb under the outer flips, and F is the
+output of block kb with its outer flips. At weight 2, P = S_0 ^ E_ka and F is
+block ka flipped at a. At weight 3, P = S_0 ^ E_kb, to which E_ka ^ F_a is
+added when ka differs from kb, where F_a is block ka flipped at a alone, and F
+is block kb flipped at the second index (and at a when they share the block).
+
+Pipeline A computes F_a and F ahead of use. They are needed only when a later
+block follows, so only for outer indices below 384: F_a for every a below 384
+at weights 2 and 3, and at weight 3 the pair value for every second index below
+384. The walk issues them in the order in which the feed consumes them, into a
+FIFO of four entries. Room is reserved when a block enters pipeline A, so a push
+always fits. Each entry carries its outer set, and the bound checker compares it
+with the set of the feed at every pop. The feed takes F_a into a register when
+it starts a new first index at weight 3 and reads F from the FIFO head, popping
+it with the last candidate of the set (c = 511).
+
+Pipeline stages
+^^^^^^^^^^^^^^^
+
+==========  ==============================  ===================================
+Stage       Register                        Work
+==========  ==============================  ===================================
+Feed        ``pos_q``, ``partial_q``        Next position, P at a setup
+B input     ``b_plain_q``, ``b_outer_q``    B_k ^ T·x^k ^ m_k, and O
+B1 to B10   pipeline B rounds               Whitening under K1 in B1
+F1 to F10   final rounds                    S = E'_k ^ O and whitening in F1
+Compare     ``cmp_diff_q``, ``cmp_pos_q``   Tag bytes 0 to 7 XOR stored tag
+==========  ==============================  ===================================
+
+``cand_accept`` is high when the compare stage is valid and the popcount of
+``cmp_diff_q`` is at most w - j. A candidate reaches the compare stage 22
+cycles after it is issued. Every acceptance count reads ``cand_accept``, which
+the top-level testbench forces for one cycle to obtain a second acceptance.
+The first accepted position of a job and a count saturating at two are kept in
+the job table.
+
+Bubbles
+^^^^^^^
+
+The feed issues one candidate per cycle except in a setup cycle, in which it
+computes P for a new outer set, and when the candidate needs F and the FIFO is
+empty. Setups fall at the start of each turn and each weight, at each new first
+index of weight 2, and at weight 3 at each new first index and where the second
+index enters a new block. F is needed only in sets of at least 128 candidates,
+so pipeline A stays ahead of the feed and the FIFO runs empty only in the first
+sets of a turn, for at most the pipeline latency. A single job sees no such
+stall.
+
+======  =============  ============  ==============  =======================
+w       Candidates     Setups        Engine cycles   CMD to result, unit
+======  =============  ============  ==============  =======================
+1       513            2             515             715 (measured)
+2       131,329        513           131,842         132,048 (measured)
+3       22,370,049     1,788         22,371,837      22,372,038 (measured)
+======  =============  ============  ==============  =======================
+
+The last column was measured in the unit testbench with a raw read returning
+about 135 cycles after the request, and includes the prologue (about 30 cycles),
+the drain of the last candidates (22 cycles) and the write-back's grant. At the
+top level the raw read takes about 140 cycles, so a weight-2 job ends about
+132,100 cycles after its CMD write, within the target of 135,000.
+
+Turns
+^^^^^
+
+``smie_search_ctrl`` picks a waiting job round robin, reads the keys when the
+key store does not block the copy, computes T through pipeline A, then the four
+unflipped blocks, and runs the feed. The walk of pipeline A starts once T is
+known. A turn counts 4,096 issued candidates. At its end the engine stops only
+when another job waits. It then drains pipeline B, the final pipeline and the
+compare stage, stores the position of the next candidate in the job table, and
+clears the keys, pipeline A and the FIFO. A job resumes at the stored position,
+with a new prologue and a setup, and pipeline A restarts its walk at the outer
+set of that position. A switch costs about 50 cycles.
+
+Jobs and the stale watch
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+===============  ================================================================
+Job state        Leaves on
+===============  ================================================================
+Raw request      Request register loaded (waits while an operation of the
+                 domain's previous job is in flight or its line is unread)
+Raw wait         Line (NONE on a downstream error), refusal (STALE)
+Search           End of the search: NONE, AMBIGUOUS, or write-back request
+Write-back req   Request register loaded
+Write-back wait  Grant (FIXED), refusal (STALE)
+Done             Result sent, one page per cycle, lowest page first
+===============  ================================================================
+
+The watch of a job starts at its raw read's grant and keeps its slot and line.
+It sees a grant of OP_WRITE, OP_INIT or OP_WBACK to the line (other than the
+job's own write-back), a passing OP_PWRITE MAC output with ``merged`` clear for
+the line, and the hold or closing flag of the slot. The first event ends the
+job at once with STALE, except while its write-back is in flight. Then the
+event sets ``search_optable_wback_stale`` for the slot until the write-back's
+grant or refusal, and that answer decides the result. The closing flag of the
+job's slot ends the job also before the raw read's grant. A raw read in flight
+when its job ends stays tracked by domain until the op table answers it. Events of the maintenance source are taken as the
+domain's own only while an operation of that kind is in flight.
+
+The line store holds the raw line and stored tag of each domain in flops
+(4,096 and 512 bits). On a single acceptance the accepted mask is XORed into
+the stored line, and the write path reads the corrected line from there,
+registered. A new job of the domain waits for that read before its raw read is
+requested. A reset drops every job and clears all control state.
 
 Credits and reservations
 ------------------------
@@ -468,7 +942,9 @@ credits at 0.475 writes per cycle with a 120-cycle memory.
 RAMs
 ----
 
-Arrays of 4,096 bits or fewer are flops. Larger arrays sit behind
+Arrays of 4,096 bits or fewer are flops, and so are the op table and arbiter arrays that
+are compared in every cycle or written more than once per cycle (see `Ready lists`_).
+Other larger arrays sit behind
 ``smie_ram_1p`` and ``smie_ram_1r1w``, which map to the ASAP7 macros below in
 layout and carry behavioural models for simulation.
 
@@ -495,7 +971,7 @@ layout and carry behavioural models for simulation.
    * - Merge queue
      - 32 x 526
      - 1R1W
-     - ``fakeregfile_32x46`` x 12
+     - ``fakeregfile_64x64`` x 9, half of each used
    * - Downstream write queue, line, tag and context
      - 64 x 646
      - 1R1W
@@ -512,6 +988,27 @@ layout and carry behavioural models for simulation.
      - 2 x 128 x 50
      - 1R1W
      - ``fakeregfile_128x64`` x 2
+
+The platform's Liberty and LEF views do not define what a ``fakeregfile`` read
+returns when it addresses the word written in the same cycle. The macro has
+separate ``wclk`` and ``rclk`` pins. Its only arc to ``rdata_out`` starts at
+``rclk``. No arc leads from ``wclk``, ``wen_in`` or ``wdata_in`` to
+``rdata_out``, and no check relates the two clocks. The ``memory_read`` and
+``memory_write`` groups name only the address bus of each port, and the LEF
+gives pin shapes only. The Verilog model that the platform ships under the same
+name has the pins of a one-port RAM (``addr_in``, ``we_in``), so it does not
+describe this macro either. ``fakeram7_64x256`` has one port, so a read and a
+write never share a cycle. Its arc from ``clk`` to ``rd_out`` does not depend
+on ``we_in``, so the output after a write or an idle cycle is not defined, and
+the wrapper holds the last word read.
+
+No unit relies on the answer. The two queues built on ``smie_ram_1r1w`` in the
+write path read only entries counted in an earlier cycle, and the tweak RAM,
+write buffer, read buffer, write context and fault queues read an entry only in
+a cycle after the one that wrote it. The behavioural model returns the old
+word. The bound checker ``smie_ram_1r1w_chk`` asserts on every instance that
+no cycle out of reset reads the address it writes, and no top-level test of
+either build has tripped it.
 
 Build options
 -------------
@@ -540,12 +1037,14 @@ The argument orders live operations by merge order.
      - Completion of an older same-line entry
    * - ID link
      - Grant of an older entry with the same source, channel and ID
-   * - Queue order
-     - Grant of the older entries of the same (source, slot, channel) queue
+   * - Ready list order
+     - Grant of the entries queued ahead in the same list, which are ready and
+       wait only for the resources of a pick
    * - Refusal pick
-     - The two links above and nothing else
+     - The two links above and the turn of its requester in the a2 deficit
+       round robin
    * - Normal pick
-     - Hold, cap, credits, meter and tweak block
+     - Hold, cap, credits, meter, tweak block and the turn of its source
    * - Granted operation
      - Downstream responses and the MAC, which does not stall
    * - Upstream response
@@ -555,7 +1054,8 @@ The argument orders live operations by merge order.
    * - Release completion
      - Entries of the slot merged before the release
 
-The link and queue waits point only to older entries. The resources of a normal
+The link waits point only to older entries, and a ready list holds only
+entries without links. The resources of a normal
 pick are held only by granted operations, and a granted operation needs no
 further grant to finish. The MAC input serves merges, then returned lines, then
 write tags, and since the meter limits grants to one MAC slot per cycle plus its
@@ -566,6 +1066,16 @@ blocks only ungranted operations of its slot and ends when the granted ones have
 passed their last key use. A release turns each ungranted operation of its slot
 into a refusal, and operations merged after it carry the refused mark and are
 not counted, so a master that keeps naming the slot cannot stall it.
+
+Refusals and normal picks share one deficit round robin in a2, in which each
+refusal is charged one slot to its source, or to the refusal list when it comes
+from there. A requester with an eligible candidate is therefore picked within
+one round of the six requesters, and a flood of refusals from one source or in
+the refusal list takes only that requester's share. Within a source the a0 and
+a1 pointers advance at every offer, so every list of the source with a
+candidate is offered within a bounded number of cycles. A refusal candidate of
+a released slot is thus picked in bounded time even while another master keeps
+the refusal list full, and the release completes.
 
 The oldest live operation therefore waits for nothing but resources held by
 granted operations, which finish without further grants, and it is granted or

@@ -4,8 +4,9 @@ Design review
 The plan was reviewed twice before design work, each time by working concrete
 cases through it. Rows 1 to 8 come from the first review of the whole plan and
 rows 9 to 13 from the second review of the revised ordering, key-load and
-arbitration rules. The fixes are part of ``doc/interface.rst`` and
-``doc/design.rst``.
+arbitration rules. Rows 14 to 22 come from the review of the ready lists and
+the arbiter tree that replaced the per-queue FIFOs. The fixes are part of
+``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +26,7 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Critical
      - The drain waits until every granted operation of the slot has passed its
        last key use, and the tag compare checks the generation
-     - ``top_key_reload``, ``top_keyload_rready_stall``. ``top_keyload_scrub``
-       waits for the scrubber, which is not built
+     - ``top_key_reload``, ``top_keyload_rready_stall``, ``top_keyload_scrub``
    * - 2
      - Slot 12 of domain 3 is released with requests queued, rebound to domain 5
        and loaded. The queued write is tagged under domain 5's key, a queued
@@ -61,15 +61,14 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - The limit of 64 writes counts from AW to B. The grant reserves only an
        entry of the 64-line write queue
-     - ``top_throughput``, ``top_fairness`` (both below target, see the known
-       issues)
+     - ``top_throughput``, ``top_fairness``
    * - 6
      - Slot caps held to downstream completion limit a slot with ``max_wr=12`` to
        about 0.077 writes per cycle, and four ports of one slot each to about
        0.62 lines per cycle
      - Major
      - Caps count from grant to the upstream answer
-     - ``top_throughput`` (0.906 of the 0.95 target, see the known issues)
+     - ``top_throughput``
    * - 7
      - Port 1 reads with one ID on slot 8 (weight 1) and slot 9 (weight 7). The
        slot-9 read is granted first and its verified line waits about 36 cycles
@@ -77,7 +76,7 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Major
      - A request is granted only after every older request with the same port,
        channel and ID
-     - ``top_latency`` (24 cycles at the load reached, which is below 90%)
+     - ``top_latency``
    * - 8
      - The unloaded latency count left out the response buffer write, the
        release pick and the R output register, which leaves no margin
@@ -107,7 +106,6 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Any head is eligible while the meter holds a token, and the full cost is
        subtracted at the pick, so the meter may reach -1
      - ``top_pwrite_progress``, unit test ``pwrite_meter``, ``top_fairness``
-       (fails, see the known issues)
    * - 12
      - A master keeps sending requests on a slot being released. Each new
        operation of the slot counts as live, and the release does not complete
@@ -122,4 +120,71 @@ arbitration rules. The fixes are part of ``doc/interface.rst`` and
      - Minor
      - A partial write makes a search stale only once its old line has passed,
        a refusal does not, and a full write does so at its grant
-     - ``top_search_stale``, not written yet because the search is not built
+     - ``top_search_stale``, ``top_model_m6``, ``top_search_not_stale``
+   * - 14
+     - A release closes slot 12 while an unmarked read of port 1 waits in its
+       Read list. Port 0 keeps reading slot 12, its refused reads fill the
+       refusal list, and refusals outrank every other candidate, so the port 1
+       read is never picked and the release never completes. A master reading
+       an unbound slot likewise takes every pick from the other ports
+     - Critical
+     - Refusals and normal picks share the six-way deficit round robin of a2
+       (five sources and the refusal list), and a refusal is charged one slot
+     - Unit tests ``refusal_flood`` and ``refuse_rotation``,
+       ``top_release_busy``
+   * - 15
+     - The fairness example owed port 2 0.40 MAC slots per cycle with all five
+       sources backlogged, which the maintenance weight makes 2/6
+     - Major
+     - Example given for both cases, 3,000 and 3,600 in a window
+     - ``top_fairness``
+   * - 16
+     - A same-ID chain of one list behind a hazard passed w0, w1 and w2 for each
+       entry, one entry per three cycles, and grew while arrivals came faster
+     - Minor
+     - The wait on an append is released by the predecessor in w1, and w0 takes
+       that successor next, one entry per cycle
+     - Unit tests ``p8_same_id_burst`` and ``list_back_to_back``
+   * - 17
+     - SLOT_BIND lowers ``max_rd`` from 24 to 4 with 20 reads outstanding, and a2
+       still grants from the cap room a0 saw
+     - Minor
+     - a2 compares the current cap with the outstanding count and a capped pick
+       in flight
+     - Unit test ``cap_lowered``
+   * - 18
+     - A write-back is picked normal, a key-load hold rises one cycle later, and
+       the search reports STALE although the line is written
+     - Major
+     - The search takes FIXED or STALE only from the grant or refusal output of
+       its write-back
+     - ``top_search_stale`` (correction search)
+   * - 19
+     - A stale write-back of a usable slot was dropped at a2 as a refusal whose
+       slot had become usable, and the job hung
+     - Major
+     - a2 rechecks the condition a0 used: slot not usable, or stale write-back
+     - Unit test ``stale_wback``
+   * - 20
+     - Reset named no stage valid bits, so an unreset a2 candidate could pick an
+       empty list and read the unreset head table
+     - Major
+     - Every stage valid bit, count, pointer, deficit, credit and history
+       register is reset, and the head, next and field tables are read only
+       behind a valid or nonempty bit
+     - Unit test ``release_reset``, ``top_reset_mid``
+   * - 21
+     - Two write-backs of different slots append in one cycle on the two lanes,
+       and both lanes append to a list whose only entry g1 pops
+     - Minor
+     - Write-backs use one list per slot, and the lane-W entry becomes the head
+       ahead of the lane-M entry
+     - Unit tests ``four_cpl_merge`` and ``wake_at_pick``
+   * - 22
+     - An init line or write-back of a releasing slot waits unmerged while the
+       op table is full, the release completes, and the line merges unmarked
+       after a rebind
+     - Major
+     - The release query also reports the maintenance arrival of the slot
+       until it merges, which it does with the refused mark
+     - Unit test ``release_maint_wait``

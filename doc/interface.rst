@@ -315,9 +315,11 @@ Where requests meet
      - Returns the unchanged corrupted line with SLVERR and poison.
    * - Refused operation (slot unbound, without a key, or being released)
      - Still waits for its same-line predecessor and its same-ID predecessor,
-       then is answered with SLVERR without a memory access. It skips only the
-       weight, cap, credit and MAC-slot conditions. Later same-line requests
-       wait for it, and a later read cannot overtake an earlier write.
+       then is answered with SLVERR without a memory access. It skips the cap,
+       credit and MAC-slot conditions and takes one slot of its port's weighted
+       share, so refusals of one port never hold back the grants of another.
+       Later same-line requests wait for it, and a later read cannot overtake
+       an earlier write.
    * - ``key_load`` with traffic of the slot in flight
      - Operations granted before the load finish under the old key and
        generation. A read granted before the load has its R handshake before
@@ -353,9 +355,13 @@ Where requests meet
        that arrives between the CMD write and completion of the command can fall
        on either side of it, and the testbench accepts both.
    * - Init line beside upstream traffic to the same line
-     - The order between them is free, but they are performed one at a time.
-       The line ends up holding either the zero line or the upstream data, with
-       a valid tag, and the reads of the line see the values in one order.
+     - Ordered by arrival like any two writes. An upstream request that arrives
+       before the CMD write of ``init_range`` is ordered before the job's line,
+       and one that arrives after the job has completed is ordered after it.
+       One that arrives while the job runs may fall on either side, and the
+       testbench accepts both. In every case the line ends up holding either
+       the zero line or the upstream data, with a valid tag, and the reads of
+       the line see the values in one order.
    * - Scrub read beside upstream traffic
      - Ordered like a read, and a racing write causes no scrub record. A
        scrub does not change memory.
@@ -404,6 +410,9 @@ line passes only when that generation is still current when the tag is
 compared. The drain of ``key_load`` makes a mismatch unreachable, and an
 assertion checks it.
 
+Arbitration
+-----------
+
 Slot weights share the grants of one port among its slots, and port weights
 share the grants among the ports and the maintenance source, both by deficit
 round robin charged in MAC slots (see `Operations`_). Among the sources that
@@ -411,15 +420,43 @@ have work, each receives MAC slots in proportion to its weight, within one
 quantum per round. Grants are metered so that the MAC pipeline is offered at
 most one line per cycle on average. Any operation may be granted while one MAC
 slot is free, and its full cost is charged at the grant, so a partial write is
-not starved by single-slot operations. One (port, slot) pair gets at most one
-grant every three cycles, so the full line rate needs traffic spread over at
-least three such pairs. The caps ``max_rd`` and
+not starved by single-slot operations. Requests of one port, slot and class
+(read, full write or partial write) can be granted in consecutive cycles, so a
+single port and slot can reach the full line rate, and so can a stream of
+same-ID requests of one port, slot and class. A request whose same-ID
+predecessor is of another slot or class is granted no earlier than eight cycles
+after that predecessor's grant. A refusal is charged one MAC slot to its port in
+the deficit round robin, although it uses none. The caps ``max_rd`` and
 ``max_wr`` limit the operations of one slot that are granted and not yet
 answered upstream. A read counts from its grant to its R handshake, and a write
 from its grant to its B handshake. Maintenance operations are not capped. A new
-weight or cap applies to grants made after its command completes. A cap lowered
-below the number of outstanding operations holds new grants of the slot until
-enough are answered.
+weight or cap applies to grants made after its command completes, and a cap is
+compared with the outstanding count at every grant. A cap lowered below the
+number of outstanding operations holds new grants of the slot until enough are
+answered.
+
+The weighted share of a port is computed over a window of 10,000 cycles. The
+MAC pipeline offers one MAC slot per cycle, and in each cycle that slot is
+divided among the sources that are backlogged in that cycle in proportion to
+their weights (the four port weights and the maintenance weight). A source is
+backlogged while it has a request that is ready to be granted, which is a
+request with no unfinished same-line predecessor, no ungranted same-ID
+predecessor, and room under its slot's cap, and that was accepted at least
+seven cycles earlier, so that the engine's internal pipeline is not counted as
+waiting. The share of port p is therefore
+the sum over the cycles of the window in which p is backlogged of
+w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
+receives the MAC use of its normal grants in the window, and a refusal counts
+nothing. Every port except the one flooding the engine must receive at least
+90% of its share in every window of 10,000 cycles. With port weights
+{1, 1, 2, 1}, the maintenance weight at its reset value of 1 and all five
+sources backlogged throughout, port 2 is owed 2/6 of a MAC slot per cycle,
+3,333 in the window, and must receive at least 3,000. With the maintenance
+source idle it is owed 0.40 per cycle, 4,000 in the window, and must receive at
+least 3,600. A port whose
+trackers cannot hold enough requests to stay backlogged is owed only the
+cycles in which it is backlogged, so the fairness test offers each measured
+port traffic that its trackers can carry at its share.
 
 Registers
 ---------
@@ -778,10 +815,31 @@ Step   Register                Value
 5      ``CMD_STATUS``          Poll until BUSY is zero, then read CODE
 =====  ======================  ==================================================
 
-The initializer writes a zero line with a valid tag to each line of the range,
-in ascending address order, through the maintenance source. Jobs run one at a
-time in the order of their CMD writes, and BUSY stays set until all lines of
-the job have been written to memory (downstream B).
+The initializer writes a zero line with a valid tag to each line of the range
+through the maintenance source. The lines arrive in ascending address order and
+reach memory in that order, except that a line waiting behind a same-line
+request can be written after later lines of the range. Jobs run one at a
+time in the order of their CMD writes across all pages, and BUSY stays set until
+all lines of the job have been written to memory (downstream B). The last line
+of a range may be the last line of the address space (byte address
+0xFF_FFFF_FFC0).
+
+The checks are made in the order of the status table, so a page that does not
+own the slot gets NOT_OWNER whatever the other arguments. Every line of the job
+is an init line of the slot with the rules of `Operations`_ and `Ordering`_. It
+takes part in the key-use drain like any operation and counts against no cap.
+A downstream BRESP error on an init line files a DN_WRITE record to the owner
+and leaves the status OK.
+
+A ``key_load`` of the job's slot cannot start while the job runs, because both
+commands run on the owner's page and the page takes no command while BUSY. A
+KEY_LOAD written then is dropped like any command written while BUSY.
+
+A ``slot_release`` of the job's slot stops the job, and so does one of the slot
+of a job still waiting for its turn. No line is issued after the release is
+seen, lines already issued are written or refused, and the command completes
+with NOT_BOUND when all of them have ended. Lines written before the release
+keep their zero data and tags.
 
 ==========  ==================================================================
 Status      Case
@@ -789,8 +847,10 @@ Status      Case
 OK          All lines written
 NOT_OWNER   The slot is not bound to the page's domain
 BAD_ARG     Zero lines, a range past the top of the 40-bit address space, or a
-            slot without a key
-NOT_BOUND   The slot was released during the job, which stops it
+            slot without a key (also while a release of the slot is in
+            progress)
+NOT_BOUND   The slot was released during the job or while it waited, which
+            stops it
 ==========  ==================================================================
 
 fault_pop
@@ -826,7 +886,11 @@ Step   Register                Value
 =====  ======================  ==================================================
 
 The command completes as soon as the job is accepted, and ``CORRECT_RESULT``
-then reads RUNNING until the job ends. Each domain has one job at a time.
+then reads RUNNING until the job ends. Each domain has one job at a time. A
+build without the search answers UNSUPPORTED before any other check. Otherwise
+the checks are made in the order of the status table. Accepting a job clears
+DATA_WEIGHT and the flip registers of the page, and a result and its flips are
+seen only on the page that issued the job.
 
 ============  ================================================================
 Status        Case
@@ -852,11 +916,32 @@ Step   Register                Value
 5      ``CMD_STATUS``          Poll until BUSY is zero, then read CODE
 =====  ======================  ==================================================
 
-Each domain has one scrub region, and a new command replaces it. While
+Each domain has one scrub region, and a new command replaces it and starts
+again at its first line. A command with zero lines removes the region. While
 ``SCRUB_CTRL.ENABLE`` is set, the scrubber issues one scrub read every
-``SCRUB_INTERVAL`` cycles, visiting the regions of the domains in turn and the
-lines of a region in ascending order, wrapping at its end. A scrub read that
-fails files a record of kind SCRUB and changes nothing.
+``SCRUB_INTERVAL`` cycles, visiting the regions of the domains in turn (domain
+order, wrapping from 7 to 0, skipping domains without a region) and the lines of
+a region in ascending order, wrapping at its end. A scrub read that fails files
+a record of kind SCRUB to the domain that owns the slot at the grant, and
+changes nothing. A build without the scrubber answers UNSUPPORTED before any
+other check. Otherwise the checks are made in the order of the status table,
+and the slot need not have a key.
+
+The interval is counted from the cycle in which the maintenance source takes a
+scrub read. A read that waits for the maintenance source, for a region, or for
+the limit of eight scrub reads in flight delays the later ones, and no read is
+made up afterwards. An interval of 0 acts as 1. The first read follows
+``SCRUB_INTERVAL`` cycles after ENABLE is set. Clearing ENABLE stops new reads,
+and a read already presented to the maintenance source is still performed.
+
+A scrub read is a read of the slot with the rules of `Operations`_ and
+`Ordering`_, so it waits behind a pending write of its line. It takes part in
+the key-use drain like any operation and counts against no cap. A read of a
+slot without a key is refused without a memory access and files no record.
+A ``slot_release`` of the region's slot removes the region, also when the
+``scrub_region`` completed while the release was in progress. A ``key_load`` of
+the slot leaves the region in place, and lines not written again under the new
+key then fail with SCRUB records.
 
 ============  ================================================================
 Status        Case
@@ -996,9 +1081,17 @@ when nothing would be written:
 
 A partial write that fails its check, and an operation refused without a memory
 write, do not make a job stale. A stale write-back is refused at its grant, so
-nothing is written. Each write that can make a job stale is ahead of the
+nothing is written. The result is FIXED exactly when the write-back is granted
+and STALE when it is refused, even if a stale event falls between the
+write-back's pick and its grant. Each write that can make a job stale is ahead of the
 write-back in the line's order, so the decision is final before the write-back
 can be granted. A release of the slot ends a searching job at once with STALE.
+
+A stale event ends the job at once, without waiting for the end of the search,
+unless its write-back has been requested. A ``slot_release`` of the job's slot
+that starts between the CMD write and the raw read's grant also ends the job
+with STALE, and the raw read is then refused. A ``key_load`` in that interval
+does not, because the raw read is granted under the new key.
 
 Seen from the ports, a write that arrives before the CMD write of ``correct`` does
 not make the job stale. A write of the line that arrives while the result reads
@@ -1018,10 +1111,11 @@ asserted asynchronously and released inside the block two clock edges after it
 rises. Control state is reset and nothing relies on initial values.
 
 After reset all slots are free, the fault queues are empty and the registers
-hold their reset values. The key store then writes zeros into all 64 rows of
-every key copy, one row per cycle. Until that ends, AWREADY, ARREADY and WREADY
-of every port and PREADY stay low, so no port accepts a transfer while the
-logic behind it is in reset or zeroization. Reset ends in the first cycle in
+hold their reset values. There are no init jobs, scrub regions or correction
+jobs, and the scrubber is disabled. The key store then writes zeros into all 64
+rows of every key copy, one row per cycle. Until that ends, AWREADY, ARREADY and
+WREADY of every port and PREADY stay low, so no port accepts a transfer while
+the logic behind it is in reset or zeroization. Reset ends in the first cycle in
 which these may be high, and a transfer offered in that cycle is accepted.
 BVALID, RVALID, AWVALID, ARVALID, WVALID and ``irq`` are low during reset and
 zeroization.
@@ -1040,9 +1134,13 @@ Build options
 Parameter               Default  Effect when 0
 ======================  =======  ===============================================
 ``SMIE_HAS_SEARCH``     1        No correction search. CORRECT completes with
-                                 UNSUPPORTED and ``CORRECT_RESULT`` reads
-                                 UNSUPPORTED. ``CONFIG.HAS_SEARCH`` reads 0
+                                 UNSUPPORTED, and ``CORRECT_RESULT`` then reads
+                                 UNSUPPORTED (IDLE before the page's first
+                                 CORRECT). ``CONFIG.HAS_SEARCH`` reads 0
 ``SMIE_HAS_SCRUB``      1        No scrubber. SCRUB_REGION completes with
                                  UNSUPPORTED, the scrub registers read zero.
                                  ``CONFIG.HAS_SCRUB`` reads 0
 ======================  =======  ===============================================
+
+The initializer is present in every build, so ``init_range`` behaves the same
+in both.
