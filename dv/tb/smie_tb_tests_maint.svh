@@ -134,15 +134,18 @@ class smie_maint_test extends smie_order_test;
     end
   endfunction
 
-  // one zero line per line in ascending order, all in memory before BUSY cleared
+  // one zero line per line, all in memory before BUSY cleared. The lines reach memory in
+  // ascending order unless same-line traffic holds some of them back, so a raced job is checked
+  // as a set
   function void check_job(string what, smie_line_addr_t base, longint lines, longint written,
-                          longint done);
+                          longint done, bit ordered = 1'b1);
     smie_ddr_op ops[$];
     init_writes(base, lines, written, ops);
     if (longint'(ops.size()) != lines) begin
       env.error($sformatf("%s: %0d init lines written for %0d lines", what, ops.size(), lines));
       return;
     end
+    if (!ordered) ops.sort(op) with (op.line);
     foreach (ops[i]) begin
       if (ops[i].line != base + 34'(i)) begin
         env.error($sformatf(
@@ -524,7 +527,7 @@ class smie_init_race_test extends smie_maint_test;
     init_range(1, 1, base, lines, written, done, 1'b0);
     racing = 1'b0;
     env.wait_idle();
-    check_job("raced job", base, lines, written, done);
+    check_job("raced job", base, lines, written, done, 1'b0);
     foreach (pools[1][i]) resolve_line(pools[1][i], open, written);
     $display("top_init_race: %0d requests arrived between the CMD write and the init line's AW,",
              free_ops);

@@ -13,22 +13,26 @@ one clock, targeted at 400 MHz on ASAP7.
                     |                                        ^
                +----v-----+      +-----------+        +------+-----+
                | smie_regs|----->| keystore  |        |  faultq    |
-               +----------+      | 64 slots  |        | 8 x 16 rec |
-                                 +--+--+--+--+        +------^-----+
- s_axi[0..3]                        |  |  |                  |
-   +---------+   +---------+   +----v+ |  |  +-------+   +----+----+
--->| ingress |-->| optable |-->| arb | |  |  |       |   | rverify |--> R (per ID order)
--->|  x 4    |   | 256 ops |   +--+--+ |  |  |       |   +----^----+
--->| 32 rd   |   | hazard, |      |    |  |  |  MAC  |        |
--->| 16 wr   |   | queues  |   +--v----v+ |  | 4 x   |--------+
-   +----+----+   +---------+   | tweak  | +->| AES_K1|        |
-        |                      | AES_K1 |    | + K2  |   +----v----+
-        | W beats              +--+--+--+    +--^----+   | wpath   |--> B
-        +------------------------|--|----------|-------->| wbuf,   |
-                                 |  |          |         | merge,  |
-                                 |  +----------|---------| wq 64   |
-                              +--v-------------+--+      +----+----+
-                              |      dnport       |<----------+
+               +--+-------+      | 64 slots  |        | 8 x 16 rec |
+                  | jobs         +--+--+--+--+        +------^-----+
+   +--------------v---------+       |  |  |                  |
+   | maint: search, init,   |       |  |  +------+          |
+   | scrub (source 4)       |<------|--|---------|---+      |
+   +-----------+------------+       |  |         |   |      |
+ s_axi[0..3]   |                    |  |         |   |      |
+   +---------+ | +---------+   +----v+ |  +------v+  | +----+----+
+-->| ingress |-+>| optable |-->| arb | |  |       |  | | rverify |--> R (per ID order)
+-->|  x 4    |   | 256 ops |   | tree| |  |  MAC  |  | +----^----+
+-->| 32 rd   |   | parked, |   +--+--+ |  | 4 x   |--+------+
+-->| 16 wr   |   | ready   |      |    |  | AES_K1|         |
+   +----+----+   | lists   |   +--v----v+ | + K2  |    +----v----+
+        |        +---------+   | tweak  | +--^----+    | wpath   |--> B
+        | W beats              | AES_K1 |    |         | wbuf,   |
+        +----------------------+--+--+--+----|-------->| merge,  |
+                                  |  |       |         | wq 64   |
+                                  |  +-------|---------+----+----+
+                              +---v----------+----+         |
+                              |      dnport       |<--------+
                               | 128 rd / 64 wr    |
                               +---------+---------+
                                         |
@@ -45,22 +49,36 @@ one clock, targeted at 400 MHz on ASAP7.
   64 bits. One AES round per pipeline stage, round keys expanded beside each
   pipeline, composite-field S-boxes.
 - An op table of 256 live operations that serializes same-line requests in
-  arrival order, per-source and per-slot queues, and a two-level deficit round
-  robin arbiter with per-slot caps, credits and a MAC-slot meter.
+  arrival order. An operation that waits for a same-line or same-ID predecessor
+  is parked outside the ready lists, so only that line or ID waits, and ready
+  operations of one source, slot and class can be granted in consecutive
+  cycles. A registered three-stage deficit round robin tree over ports and
+  slots applies per-slot caps, credits and a MAC-slot meter.
 - Full writes tagged and written, partial writes verified, merged and re-tagged,
   reads held until their tag compares and then released clean or with SLVERR
   and poison.
 - A key store of 64 write-only slots with generation tags and zeroization,
   key loads and slot releases that drain each slot independently.
+- A correction search with two block AES pipelines under K1 and one final AES
+  under K2 that tests one candidate flip mask per cycle at every weight up to
+  three, with tag tolerance, one job per domain and turns of 4,096 candidates.
+  A fixed line is written back with a new tag, and a line written during its
+  search reports STALE.
+- An initializer that writes zero lines with valid tags over a range, and a
+  patrol scrubber that reads one region per domain at a set interval and files
+  failing lines as fault records. Both share the maintenance source with the
+  search.
 - Eight APB register pages with the firmware calls `key_load`, `slot_bind`,
-  `slot_release`, `port_weight` and `fault_pop`, per-domain fault queues with
-  overflow flag and drop counter, and one level interrupt per domain.
+  `slot_release`, `port_weight`, `init_range`, `fault_pop`, `correct` and
+  `scrub_region`, per-domain fault queues with overflow flag and drop counter,
+  and one level interrupt per domain.
 - Build options `SMIE_HAS_SEARCH` and `SMIE_HAS_SCRUB` on `smie_top`.
 
 The register header for software is `sw/smie_regs.h`. The specification is in
 `doc/interface.rst` (ports, registers and every outcome seen at them),
 `doc/design.rst` (microarchitecture), `doc/ordering.rst` (ordering models),
-`doc/collision.rst` (false-correction bound) and `doc/design_review.rst`.
+`doc/collision.rst` (false-correction bound), `doc/design_review.rst` and
+`doc/testplan.rst` (tests and how the targets are measured).
 
 ## Layout
 
@@ -68,11 +86,11 @@ The register header for software is `sw/smie_regs.h`. The specification is in
 |---|---|
 | `rtl/` | Design (`rtl/smie.f`), bound checkers (`rtl/chk/`, `rtl/smie_chk.f`) |
 | `dv/tb/` | Class-based top-level testbench, reference model and tests |
-| `dv/unit/` | Unit testbenches of the crypto datapath, key store and registers, ingress and downstream port, op table and arbiter, write path and read verifier |
+| `dv/unit/` | Unit testbenches of the crypto datapath, key store and registers, ingress and downstream port, op table and arbiter, write path and read verifier, and correction search |
 | `dv/tests/` | Generated vectors (`cases/`) and the FIPS-197 example vectors (`fixtures/`) |
-| `dv/mutants/` | Planted-fault table |
+| `dv/mutants/` | Planted-fault table and equivalence proofs |
 | `model/` | Murphi models of the ordering protocol |
-| `syn/` | OpenROAD-flow-scripts configuration and constraints |
+| `syn/` | OpenROAD-flow-scripts configuration, constraints and synthesis checks |
 | `sw/` | C register header |
 | `scripts/` | Test, elaboration, vector and mutant scripts |
 
@@ -90,12 +108,14 @@ latch, combinational loop, undriven or multiply driven net), `make test` (the
 register header check, every unit testbench and the top-level tests on both
 builds, random initial state, assertions on) and the planted faults of
 `dv/mutants/mutants.tsv`. Other targets: `make model` runs the Murphi models
-(installs the Debian package rumur if missing), `make synth` and `make pnr` run
-the OpenROAD flow (see `syn/`).
+(installs the Debian package rumur if missing), `make synth`, `make synth-unit`
+and `make pnr` run the OpenROAD flow (see `syn/`), `make search-w3` runs one
+full weight-3 correction at the unit level and `make search-w3-top` one at the
+top level.
 
 Verilator 5.052, slang, Yosys with `read_slang` and Python 3 are expected on the
-path. Regenerating the vectors (`make crypto-vectors`) needs Python's
-cryptography package.
+path, and ccache is used when present. Regenerating the vectors
+(`make crypto-vectors`) needs Python's cryptography package.
 
 ## Measured results
 
@@ -104,76 +124,116 @@ targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.906 | `make test` (`top_throughput`) |
+| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.965 | `make test` (`top_throughput`) |
+| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.965 | `make test` (`top_throughput_pool`) |
 | Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
-| Same at 90% load | at most 40 | 24 at the 0.80 lines per cycle reached, 90% load not reached | `make test` (`top_latency`) |
-| Weighted share of the other ports while port 0 floods partial writes and four-bit faults, 10,000 cycles | at least 90% | 84% for port 2 (weight 2), 124% and 128% for ports 1 and 3 | `make test` (`top_fairness`) |
-| Weight-2 search | within 135,000 cycles | not measured, the search is not built | none |
+| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 28 worst, 24.0 mean | `make test` (`top_latency`) |
+| Lowest weighted share of ports 1 to 3 while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, 10,000 cycles | at least 90% | 94% (port 2, weight 2) | `make test` (`top_fairness`) |
+| Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.974 | `make test` (`top_hot_line`) |
+| Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
+| Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
+| Weight-3 search, command to result, unit level | | 22,372,038 | `make search-w3` |
+| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
-| Worst setup slack at 2,500 ps, slow corner, before placement, `smie_mac` (289,685 cells) | at least 0 | +568 ps | `make synth-unit SYN_UNIT=smie_mac` |
-| Same, `smie_tweak` (83,399 cells) | at least 0 | +864 ps | `make synth-unit SYN_UNIT=smie_tweak` |
 | `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
 
-`make test` ends with 122,671 passed and 0 failed checks. The unit testbenches
-count individual checks (crypto 99,209, key store and registers 23,124,
-register header 218) or tests (ingress and downstream port 23, op table and
-arbiter 18 on each of two seeds, write path and read verifier 17), and the top-level suite counts 44
-passing tests on the default and the minimal build. Three further top-level
-tests fail and are listed as known issues. `make lint` and `make elab` are clean
-on both builds. `make model` passed all five model runs (state counts in
-`doc/ordering.rst`). The false-correction bound of `doc/collision.rst` is
-3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3.
+Each unit below was synthesized alone at 2,500 ps and timed before placement at
+the slow corner, data pins only (`make synth-unit SYN_UNIT=<unit>`). Ports carry
+500 ps of input and output delay from `syn/constraint.sdc`, so a path from a
+port starts 500 ps into the cycle. Area includes the RAM macros. The register
+block, write path, downstream port and read verifier gained small changes for
+the maintenance commands after these runs and were not synthesized again.
+
+| Unit | Cells | Area (µm²) | RAM macros | Worst setup slack | Worst path |
+|---|---|---|---|---|---|
+| `smie_ingress` | 47,196 | 6,351 | 0 | +1,269 ps | `s_axi_arid` to the read order's `trk_blocked` |
+| `smie_keystore` | 39,858 | 10,129 | 3 | +1,313 ps | `tweak_keystore_rd_en` to `keystore_slot_gen` |
+| `smie_tweak` | 83,399 | 12,505 | 8 | +864 ps | `keystore_tweak_rd_key` to the round 2 state |
+| `smie_mac` | 289,685 | 38,670 | 0 | +568 ps | round 10 key of the final AES to `mac_out` |
+| `smie_arb` | 176,881 | 22,515 | 0 | +535 ps | slot `max_rd` to the deficit register of the last stage |
+| `smie_dnport` | 26,118 | 4,250 | 2 | +1,391 ps | AR FIFO read pointer to `m_axi_araddr` |
+| `smie_wpath` | 42,710 | 12,838 | 29 | +1,168 ps | `ingress_wpath_wbeat_valid` to `wpath_ingress_wbeat_ready` |
+| `smie_rverify` | 14,923 | 4,366 | 8 | +591 ps | `mac_out` to `rel_meta_s1_q` |
+| `smie_faultq` | 6,102 | 1,374 | 2 | +1,288 ps | `regs_faultq_pop_domain` to `refill_bank_q` |
+| `smie_regs` | 29,496 | 3,881 | 0 | +1,057 ps | `paddr` to `key1_q` |
+
+`make test` ends with 124,154 passed and 0 failed checks. The unit testbenches
+count individual checks (crypto 99,209, key store and registers 24,032, correction
+search 518, register header 218) or tests (ingress and downstream port 23, op
+table and arbiter 27 on each of two seeds, write path and read verifier 17), and
+the top-level suite counts 72 tests on the default build and 11 on the minimal
+build. `make lint` and `make elab` are clean on both builds. The
+false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and 1.7e-12
+for weight limits 1, 2 and 3.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, because
 the MAC alone is close to 290,000 cells. Units under 40,000 cells go through
-routing with `make pnr`. The MAC, tweak, arbiter and op table are past that size
-and are timed after synthesis only (`make synth-unit SYN_UNIT=<unit>`). Arrays
-over 4,096 bits map to the platform's fakeram and fakeregfile macros.
+routing with `make pnr`, and the larger ones are timed after synthesis only
+(`make synth-unit SYN_UNIT=<unit>`). Arrays over 4,096 bits map to the
+platform's fakeram and fakeregfile macros, except the op table's line CAM
+(256 x 34), compared in every cycle, and the ready-list head and tail tables
+(1,025 x 8), written up to three times in one cycle, which stay flops. After
+synthesis `syn/check_memories.py` lists every inferred memory over 4,096 bits
+and fails on any that `syn/flop_arrays.txt` does not name.
 
 ## Known issues
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list.
+pass fails the run until it is removed from the list. No test is listed there
+now.
 
-- Throughput is 0.906 lines per cycle against the target of 0.95
-  (`top_throughput`). Two designs were tried: the first reached 0.856, and
-  splitting every queue by channel raised it to 0.906. Writes still wait about
-  80 cycles in their queues behind same-line and same-ID heads, so the 64 write
-  trackers of the four ports bound the read and write mix.
-- The 90% load of the latency target is not reached (`top_latency`). The ports
-  accept 0.80 lines per cycle of the 0.9 offered, and the added latency at that
-  load is 24 cycles.
-- Port 2 (weight 2) gets 84% of its weighted share while port 0 floods partial
-  writes and four-bit faults, against 90% (`top_fairness`). Its own trackers
-  are full for most of the window. No correction job runs during the test,
-  because the correction search is not built.
-- The correction search, the initializer and the patrol scrubber are not built.
-  `correct`, `init_range` and `scrub_region` complete with status UNSUPPORTED in
-  every build, although the specification describes them in full. The
-  maintenance source of the op table is tied off. The tests `top_keyload_scrub`,
-  `top_search_stale`, `top_model_m5` and `top_model_m6` wait for these units,
-  and the weight-2 search target is not measured.
-- Coverage and formal targets are not set up yet.
-- `make synth` stops at the flow's memory check, because four flop arrays of the
-  op table are over 4,096 bits (the 256 x 34 line CAM and the 640 x 8 queue head,
-  second and tail tables). The arbiter's synthesis was stopped after it reached
-  343,000 generic gates. No full-design cell count or slack exists, and the
-  gate-level test from unknown initial values has not been run.
+- No full-design synthesis has finished, so no full-design cell count, area or
+  slack exists, and the gate-level test from unknown initial values has not
+  been run. A flat `make synth` of the design as it stood before the op table
+  rework was stopped after two hours, the last 87 minutes of them in ABC
+  technology mapping of a 134 MB gate netlist. The reworked `smie_optable` was
+  stopped in ABC after about 45 minutes of `make synth-unit`, and the
+  correction search, initializer, scrubber and maintenance source have not been
+  synthesized. The gate levels of the op table stages in `doc/design.rst` are
+  estimates, and the arbiter's worst path (62 pins) is past 30 levels although
+  its slack is positive.
 - `make pnr` has routed `smie_faultq` only. The other units under 40,000 cells
-  were not run.
-- The deepest arbiter and op table stages measure 35 generic gate levels
-  (Yosys, no ABC) against the 25 to 30 that one 2.5 ns stage allows, so they may
-  miss 400 MHz after layout.
-- The Murphi models keep one queue per source and slot and have not been run
-  again since the queues were split by channel.
+  were not run, and `smie_ingress` (47,196 cells) and `smie_wpath` (42,710) have
+  grown past that size while still on the `make pnr` list.
+- Coverage and formal checks are not set up, although every unit now runs at
+  the top level.
+- `make ci` misses its aim of ten minutes. On 8 cores shared with other jobs
+  `make test` took 23.5 minutes (2,200 CPU seconds) before the search tests
+  were added, and the planted faults took 18 minutes with three workers. The
+  weight-2 search tests add about five CPU minutes, and the initializer and
+  scrubber faults each build the top-level model.
+- A full weight-3 correction at the top level (`make search-w3-top`, about 22.4
+  million cycles, estimated at close to two hours of simulation) has not been
+  run. In CI weight-3 jobs are started and ended by a release or a reset.
+- The AMBIGUOUS result needs two acceptances, which no chosen data can give, so
+  `top_search_ambiguous` forces the search's acceptance signal for one cycle.
+- The initializer keeps at most 48 lines in flight, which holds it to about
+  0.28 lines per cycle at a memory latency of 120. The scrubber keeps at most 8
+  reads in flight, about 0.05 reads per cycle however short the interval.
+- After a release ends a correction job, the domain's next job waits to send
+  its raw read until the old job's raw read or write-back has been answered.
+  A stale write-back still in the op table when its slot is released and bound
+  to another domain could cause that domain's write-back on the same slot to be
+  refused too.
+- The requirements name a 64-entry address table. Same-line requests are
+  serialized by the 256-entry op table's line compare instead, because 64
+  entries would limit throughput to about 0.42 lines per cycle
+  (`doc/design.rst`).
+- The Murphi pipeline model was rerun on the ready lists (two scenarios, the
+  second without partial writes to stay under five minutes). It leaves out the
+  arbiter tree, the write-back lists and more than two completions per cycle.
+  The message model was not rerun after the queues were replaced.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Two planted faults are waived in `dv/mutants/mutants.tsv` (M27, whose
-  equivalence proof did not finish, and M30, whose inverted bit cancels), and
-  four are proved equivalent with eqy (`dv/mutants/eqy/run.sh <row>`).
-- The fakeregfile macros do not define a read of the address written in the
-  same cycle. The RAM wrappers' behavioural models return the old word, and no
-  unit relies on it, but the macros' behaviour has not been confirmed.
-- `make ci` takes about 15 minutes on 8 cores, against an aim of ten.
+- Of the 51 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+  equivalent with eqy (`dv/mutants/eqy/run.sh M26`) and two are waived with
+  their reasons (M29 and M58, loops that run one pass past the array ends of the
+  arbiter's last stage). Ten rows left the table because the op table rework
+  removed their lines, and later draws added rows for the new op table,
+  arbiter, search, initializer, scrubber and maintenance source.
+- The platform's Liberty views do not define what a fakeregfile read of the
+  word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
+  issues such a read, which a bound assertion checks in every top-level test,
+  so the behavioural models' old word is never used.
