@@ -21,6 +21,7 @@ module smie_init_chk
     input smie_req_t                           init_maint_req,
     input logic                                maint_init_req_ready,
     input logic              [  NUM_PAGES-1:0] queued_q,
+    input logic              [  NUM_PAGES-1:0] cancel_q,
     input logic              [ORDER_CNT_W-1:0] order_count,
     input logic                                run_active_q,
     input logic              [   DOMAIN_W-1:0] run_page_q,
@@ -135,6 +136,10 @@ module smie_init_chk
   a_line_ascending :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_fire && line_known_q |-> init_maint_req.line == next_line_q);
+
+  // a cancel mark belongs to a queued job
+  a_cancel_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_q & ~queued_q) == '0);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -19,7 +19,9 @@ module smie_scrub_chk
     input logic                             req_fire,
     input logic                             end_mac,
     input logic                             end_refuse,
-    input logic      [      INFLIGHT_W-1:0] inflight_q
+    input logic      [      INFLIGHT_W-1:0] inflight_q,
+    input logic      [       NUM_SLOTS-1:0] keystore_scrub_slot_closing,
+    input logic      [       NUM_SLOTS-1:0] closing_recent
 );
 
   // handshake
@@ -76,6 +78,11 @@ module smie_scrub_chk
 
   a_interval :
   assert property (@(posedge clk) disable iff (!rst_n) offer_q |-> since_q >= needed_q);
+
+  // a release drops its regions from the cycle it is seen
+  a_closing_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (keystore_scrub_slot_closing & ~closing_recent) == '0);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

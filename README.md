@@ -227,12 +227,13 @@ now.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 51 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+- Of the 50 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
   equivalent with eqy (`dv/mutants/eqy/run.sh M26`) and two are waived with
   their reasons (M29 and M58, loops that run one pass past the array ends of the
   arbiter's last stage). Ten rows left the table because the op table rework
-  removed their lines, and later draws added rows for the new op table,
-  arbiter, search, initializer, scrubber and maintenance source.
+  removed their lines, and one (an initializer generate loop run one page too
+  far) because slang refuses to elaborate it. Later draws added rows for the
+  new op table, arbiter, search, initializer, scrubber and maintenance source.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
