@@ -1010,6 +1010,26 @@ word. The bound checker ``smie_ram_1r1w_chk`` asserts on every instance that
 no cycle out of reset reads the address it writes, and no top-level test of
 either build has tripped it.
 
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size default build at 2,500 ps with the
+OpenROAD flow on ASAP7 and times it as one design. Every unit instantiated by
+``smie_top`` is synthesized alone from ``syn/config.mk``, up to ``SYN_JOBS``
+at a time. The four ingress ports are synthesized once each because they differ
+in ``PORT``. The top level is then synthesized with every unit left as a black
+box, which leaves the reset synchronizer and the wiring between units.
+``syn/stitch.py`` joins the glue netlist and the unit netlists into one
+hierarchical netlist, which the flow loads and times with
+``syn/constraint.sdc`` at the slow corner on data pins. ``syn/check.tcl``
+reports the cell count, area, slack at both corners and the worst path into
+each unit instance.
+
+A unit is optimized only within its own boundary, so logic is not moved or
+shared across units, and a constant at a unit input is not propagated into
+it. A flat run of the whole design was stopped after two hours in ABC
+technology mapping, while the unit runs finish side by side.
+
 Build options
 -------------
 

@@ -28,11 +28,44 @@ syn-flow-home:
 	  echo "syn: FLOW_HOME must name the flow directory of OpenROAD-flow-scripts"; exit 1; \
 	fi
 
-# full-size design, synthesized and timed before placement
+# full-size design, synthesized and timed before placement. Every unit of smie_top is synthesized
+# alone (the four ingress ports once each, as they differ in PORT), the top level is synthesized
+# with the units as black boxes, and syn/stitch.py joins the netlists for timing as one design
+SYN_TOP_UNITS = smie_maint smie_init smie_scrub smie_search smie_optable smie_arb smie_keystore \
+  smie_tweak smie_mac smie_dnport smie_wpath smie_rverify smie_faultq smie_regs
+SYN_PORTS = 0 1 2 3
+SYN_VARIANTS = $(SYN_TOP_UNITS) $(foreach p,$(SYN_PORTS),smie_ingress_port$(p)) smie_top_glue
+SYN_JOBS ?= 4
+
 synth: syn-flow-home
 	@mkdir -p $(SYN_BUILD)
-	$(SYN_FLOW) SMIE_UNIT=smie_top FLOW_VARIANT=smie_top synth
-	$(call syn_checks,smie_top)
+	$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix syn-variant-,$(SYN_VARIANTS))
+	@mkdir -p $(SYN_RESULTS)/smie_top $(SYN_REPORTS)/smie_top
+	python3 syn/stitch.py --glue $(SYN_RESULTS)/smie_top_glue/1_2_yosys.v \
+	  $(foreach u,$(SYN_TOP_UNITS),--unit $(SYN_RESULTS)/$(u)/1_2_yosys.v) \
+	  $(foreach p,$(SYN_PORTS),--unit $(SYN_RESULTS)/smie_ingress_port$(p)/1_2_yosys.v=smie_ingress_port$(p) \
+	    '--bind=g_ingress[$(p)].u_ingress=smie_ingress_port$(p)') \
+	  --out $(SYN_RESULTS)/smie_top/1_2_yosys.v
+	cp syn/constraint.sdc $(SYN_RESULTS)/smie_top/1_2_yosys.sdc
+	$(SYN_FLOW) SMIE_UNIT=smie_top FLOW_VARIANT=smie_top do-1_synth
+	@status=0; \
+	for variant in $(SYN_VARIANTS); do \
+	  python3 syn/check_memories.py $(SYN_RESULTS)/$$variant/mem.json syn/flop_arrays.txt \
+	    $(SYN_REPORTS)/$$variant/smie_memories.txt || status=1; \
+	done; \
+	$(SYN_FLOW) SMIE_UNIT=smie_top FLOW_VARIANT=smie_top SMIE_CHECK_STAGE=synth $(SYN_CHECK) || status=1; \
+	exit $$status
+
+.PHONY: syn-variant-smie_top_glue
+syn-variant-smie_top_glue:
+	$(SYN_FLOW) SMIE_UNIT=smie_top SMIE_BLACKBOXES="$(SYN_TOP_UNITS) smie_ingress" FLOW_VARIANT=smie_top_glue \
+	  $(SYN_RESULTS)/smie_top_glue/1_2_yosys.v
+
+syn-variant-smie_ingress_port%:
+	$(SYN_FLOW) SMIE_UNIT=smie_ingress SMIE_PORT=$* FLOW_VARIANT=smie_ingress_port$* synth
+
+syn-variant-%:
+	$(SYN_FLOW) SMIE_UNIT=$* FLOW_VARIANT=$* synth
 
 # one unit, synthesized and timed before placement
 synth-unit: syn-flow-home

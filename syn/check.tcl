@@ -87,11 +87,18 @@ set endpoints [dict create]
 set macro_cells [get_cells -quiet -filter "ref_name =~ fake*"]
 set macro_pins [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
 foreach pin [concat [all_registers -data_pins] $macro_pins] {
+  set name [get_full_name $pin]
+  set name [string range $name 0 [expr { [string last / $name] - 1 }]]
   set unit_name top
-  foreach part [split [get_full_name $pin] .] {
-    if { [string match u_* $part] } {
-      set unit_name $part
-      break
+  if { [string first / $name] > 0 } {
+    # stitched design: the instance of smie_top that holds the pin
+    set unit_name [string range $name 0 [expr { [string first / $name] - 1 }]]
+  } else {
+    foreach part [split $name .] {
+      if { [string match u_* $part] } {
+        set unit_name $part
+        break
+      }
     }
   }
   dict lappend endpoints $unit_name $pin
@@ -115,7 +122,7 @@ foreach unit_name [lsort [dict keys $endpoints]] {
       break
     }
   }
-  set text [format "%-12s slack %7.1f pins %3d %s -> %s" $unit_name \
+  set text [format "%-24s slack %7.1f pins %3d %s -> %s" $unit_name \
     [expr { [$path_end slack] * 1e12 }] [llength $path_pins] $start [get_full_name [lindex $path_pins 0]]]
   puts "smie-path: $text"
   puts $paths $text

@@ -11,6 +11,14 @@ export VERILOG_DEFINES = -D SMIE_ASAP7_MACROS
 ifeq ($(SMIE_UNIT),smie_top)
 export VERILOG_TOP_PARAMS = SMIE_HAS_SEARCH 1 SMIE_HAS_SCRUB 1
 endif
+ifeq ($(SMIE_UNIT),smie_ingress)
+export VERILOG_TOP_PARAMS = PORT $(or $(SMIE_PORT),0)
+endif
+
+# the full-design run synthesizes the top-level glue with every unit left as a black box
+ifneq ($(SMIE_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(SMIE_BLACKBOXES)
+endif
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
