@@ -7,6 +7,7 @@ rtl/chk/smie_ingress_chk.sv
 rtl/chk/smie_dnport_chk.sv
 rtl/chk/smie_optable_chk.sv
 rtl/chk/smie_arb_chk.sv
+rtl/chk/smie_arb_group_chk.sv
 rtl/chk/smie_wpath_chk.sv
 rtl/chk/smie_rverify_chk.sv
 rtl/chk/smie_faultq_chk.sv
@@ -15,6 +16,7 @@ rtl/chk/smie_ram_1r1w_chk.sv
 rtl/chk/smie_maint_chk.sv
 rtl/chk/smie_init_chk.sv
 rtl/chk/smie_scrub_chk.sv
+rtl/chk/smie_fifo_chk.sv
 rtl/chk/smie_top_bind.sv
 rtl/chk/smie_mac_bind.sv
 rtl/chk/smie_tweak_bind.sv
@@ -32,3 +34,4 @@ rtl/chk/smie_ram_1r1w_bind.sv
 rtl/chk/smie_maint_bind.sv
 rtl/chk/smie_init_bind.sv
 rtl/chk/smie_scrub_bind.sv
+rtl/chk/smie_fifo_bind.sv

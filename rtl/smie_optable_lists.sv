@@ -1,46 +1,52 @@
 module smie_optable_lists
   import smie_pkg::*;
   import smie_list_pkg::*;
-(
+#(
+    // smaller sizes serve the formal proof only
+    parameter  int unsigned LISTS   = NUM_LISTS,
+    parameter  int unsigned ENTRIES = NUM_OPS,
+    localparam int unsigned INDEX_W = $clog2(LISTS),
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
     // lane w, from wake stage w2
-    input logic                    wake_append_valid_w2,
-    input logic [        OP_W-1:0] wake_append_op_w2,
-    input logic [LIST_INDEX_W-1:0] wake_append_index_w2,
+    input logic               wake_append_valid_w2,
+    input logic [ENTRY_W-1:0] wake_append_op_w2,
+    input logic [INDEX_W-1:0] wake_append_index_w2,
 
     // lane m, from merge stage 1
-    input logic                    merge_append_valid_m1,
-    input logic [        OP_W-1:0] merge_append_op_m1,
-    input logic [LIST_INDEX_W-1:0] merge_append_index_m1,
+    input logic               merge_append_valid_m1,
+    input logic [ENTRY_W-1:0] merge_append_op_m1,
+    input logic [INDEX_W-1:0] merge_append_index_m1,
 
     // pick in g0
-    input  logic [LIST_INDEX_W-1:0] pick_index_g0,
-    output logic [        OP_W-1:0] pick_op_g0,
+    input  logic [INDEX_W-1:0] pick_index_g0,
+    output logic [ENTRY_W-1:0] pick_op_g0,
 
     // pop in g1
-    input logic                    grant_valid_g1_q,
-    input logic [        OP_W-1:0] grant_op_g1_q,
-    input logic [LIST_INDEX_W-1:0] grant_index_g1_q
+    input logic               grant_valid_g1_q,
+    input logic [ENTRY_W-1:0] grant_op_g1_q,
+    input logic [INDEX_W-1:0] grant_index_g1_q
 );
 
-  logic [        OP_W-1:0] list_head_q          [NUM_LISTS];
-  logic [        OP_W-1:0] list_tail_q          [NUM_LISTS];
-  logic [   NUM_LISTS-1:0] list_nonempty_q;
-  logic [   NUM_LISTS-1:0] list_nonempty_d;
-  logic [        OP_W-1:0] entry_next_q         [  NUM_OPS];
+  logic [ENTRY_W-1:0] list_head_q          [  LISTS];
+  logic [ENTRY_W-1:0] list_tail_q          [  LISTS];
+  logic [  LISTS-1:0] list_nonempty_q;
+  logic [  LISTS-1:0] list_nonempty_d;
+  logic [ENTRY_W-1:0] entry_next_q         [ENTRIES];
 
-  logic [LIST_INDEX_W-1:0] wake_index_w2;
-  logic [LIST_INDEX_W-1:0] merge_index_m1;
-  logic [LIST_INDEX_W-1:0] grant_index_g1;
-  logic                    pop_last_g1;
-  logic [        OP_W-1:0] pop_next_g1;
-  logic                    wake_empty_w2;
-  logic [        OP_W-1:0] wake_tail_w2;
-  logic                    merge_behind_wake_m1;
-  logic                    merge_empty_m1;
-  logic [        OP_W-1:0] merge_tail_m1;
+  logic [INDEX_W-1:0] wake_index_w2;
+  logic [INDEX_W-1:0] merge_index_m1;
+  logic [INDEX_W-1:0] grant_index_g1;
+  logic               pop_last_g1;
+  logic [ENTRY_W-1:0] pop_next_g1;
+  logic               wake_empty_w2;
+  logic [ENTRY_W-1:0] wake_tail_w2;
+  logic               merge_behind_wake_m1;
+  logic               merge_empty_m1;
+  logic [ENTRY_W-1:0] merge_tail_m1;
 
   assign wake_index_w2 = wake_append_index_w2;
   assign merge_index_m1 = merge_append_index_m1;

@@ -1,50 +1,54 @@
 module smie_optable_wake
   import smie_pkg::*;
   import smie_list_pkg::*;
-(
+#(
+    // a smaller size serves the formal proof only
+    parameter  int unsigned ENTRIES = NUM_OPS,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
     // entries whose last wait clears in this cycle
-    input logic [NUM_OPS-1:0] entry_pending_set,
+    input logic [ENTRIES-1:0] entry_pending_set,
 
     // same-list id successor of the entry in w1
-    input logic            wake_fast_valid_w0,
-    input logic [OP_W-1:0] wake_fast_op_w0,
+    input logic               wake_fast_valid_w0,
+    input logic [ENTRY_W-1:0] wake_fast_op_w0,
 
     // list of every entry
-    input smie_list_t entry_list_q[NUM_OPS],
+    input smie_list_t entry_list_q[ENTRIES],
 
     // wake stages
-    output logic       [     NUM_OPS-1:0] entry_pending_q,
+    output logic       [     ENTRIES-1:0] entry_pending_q,
     output logic                          wake_valid_w1_q,
-    output logic       [        OP_W-1:0] wake_op_w1_q,
+    output logic       [     ENTRY_W-1:0] wake_op_w1_q,
     output logic                          wake_valid_w2_q,
-    output logic       [        OP_W-1:0] wake_op_w2_q,
+    output logic       [     ENTRY_W-1:0] wake_op_w2_q,
     output smie_list_t                    wake_list_w2_q,
     output logic       [LIST_INDEX_W-1:0] wake_index_w2_q
 );
 
-  logic [NUM_OPS-1:0] pending_upper_w0;
-  logic [NUM_OPS-1:0] pending_first_w0;
-  logic [NUM_OPS-1:0] take_vec_w0;
-  logic [NUM_OPS-1:0] pending_ptr_mask_q;
-  logic [   OP_W-1:0] pending_op_w0;
+  logic [ENTRIES-1:0] pending_upper_w0;
+  logic [ENTRIES-1:0] pending_first_w0;
+  logic [ENTRIES-1:0] take_vec_w0;
+  logic [ENTRIES-1:0] pending_ptr_mask_q;
+  logic [ENTRY_W-1:0] pending_op_w0;
   logic               take_valid_w0;
-  logic [   OP_W-1:0] take_op_w0;
+  logic [ENTRY_W-1:0] take_op_w0;
 
-  function automatic logic [NUM_OPS-1:0] lowest_op(logic [NUM_OPS-1:0] vec);
-    logic [NUM_OPS-1:0] below;
+  function automatic logic [ENTRIES-1:0] lowest_op(logic [ENTRIES-1:0] vec);
+    logic [ENTRIES-1:0] below;
     below = vec;
-    for (int k = 1; k < NUM_OPS; k = k * 2) begin
+    for (int k = 1; k < ENTRIES; k = k * 2) begin
       below = below | (below << k);
     end
     return vec & ~(below << 1);
   endfunction
 
-  function automatic logic [NUM_OPS-1:0] op_bit_mask(int b);
-    logic [NUM_OPS-1:0] mask;
-    for (int i = 0; i < NUM_OPS; i++) begin
+  function automatic logic [ENTRIES-1:0] op_bit_mask(int b);
+    logic [ENTRIES-1:0] mask;
+    for (int i = 0; i < ENTRIES; i++) begin
       mask[i] = ((i >> b) & 1) == 1;
     end
     return mask;
@@ -59,7 +63,7 @@ module smie_optable_wake
   );
 
   always_comb begin
-    for (int b = 0; b < OP_W; b++) begin
+    for (int b = 0; b < ENTRY_W; b++) begin
       pending_op_w0[b] = |(pending_first_w0 & op_bit_mask(b));
     end
   end

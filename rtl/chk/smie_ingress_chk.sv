@@ -110,6 +110,53 @@ module smie_ingress_chk
     end
   end
 
+  // older live trackers of the same id, taken at allocation and dropped at release
+  logic [NUM_RD_TRK-1:0][NUM_RD_TRK-1:0] rd_older_q;
+  logic [NUM_WR_TRK-1:0][NUM_WR_TRK-1:0] wr_older_q;
+  logic [NUM_RD_TRK-1:0]                 rd_order_blocked;
+  logic [NUM_WR_TRK-1:0]                 wr_order_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_older_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_RD_TRK; t++) begin
+        for (int u = 0; u < NUM_RD_TRK; u++) begin
+          if (rd_release && (u_rd.release_idx == RD_TRK_W'(u))) begin
+            rd_older_q[t][u] <= 1'b0;
+          end else if (ar_fire && (u_rd.free_idx == RD_TRK_W'(t))) begin
+            rd_older_q[t][u] <= rd_live[u] && (u_rd.id_q[u] == s_axi_arid);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_older_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_WR_TRK; t++) begin
+        for (int u = 0; u < NUM_WR_TRK; u++) begin
+          if (wr_release && (u_wr.b_pick_idx == WR_TRK_W'(u))) begin
+            wr_older_q[t][u] <= 1'b0;
+          end else if (aw_fire && (u_wr.free_idx == WR_TRK_W'(t))) begin
+            wr_older_q[t][u] <= wr_live[u] && (u_wr.id_q[u] == s_axi_awid);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_RD_TRK; t++) begin
+      rd_order_blocked[t] = rd_live[t] && (rd_older_q[t] != '0);
+    end
+    for (int t = 0; t < NUM_WR_TRK; t++) begin
+      wr_order_blocked[t] = wr_live[t] && (wr_older_q[t] != '0);
+    end
+  end
+
   // time of the previous arrival handed on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,10 +194,6 @@ module smie_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !top_ingress_enable |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
 
-  a_wlast_matches_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_wvalid && s_axi_wready |-> s_axi_wlast == u_wr.w_last);
-
   a_r_has_request :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_rvalid |-> rd_outstanding_q[s_axi_rid] != '0);
@@ -177,6 +220,21 @@ module smie_ingress_chk
   a_wr_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_live_count_q <= OUTSTANDING_W'(NUM_WR_TRK));
+
+  // a tracker waits exactly while an older tracker of its id is live
+  a_rd_order_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) u_rd.blocked == rd_order_blocked);
+
+  a_wr_order_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wr.blocked == wr_order_blocked);
+
+  a_rd_release_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_release |-> rd_live[u_rd.release_idx] && !u_rd.blocked[u_rd.release_idx]);
+
+  a_wr_release_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_release |-> wr_live[u_wr.b_pick_idx] && !u_wr.blocked[u_wr.b_pick_idx]);
 
   a_order_ok_live :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,43 +6,53 @@ module smie_keystore_chk
     parameter int unsigned KEYUSE_W   = 10,
     parameter int unsigned NUM_COPIES = 3
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         keystore_top_ready,
-    input logic                                         regs_keystore_cmd_valid,
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          keystore_top_ready,
+    input logic                                          regs_keystore_cmd_valid,
     // only the page of a command is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input smie_ks_cmd_t                                 regs_keystore_cmd,
+    input smie_ks_cmd_t                                  regs_keystore_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         keystore_regs_cmd_ready,
-    input logic                                         keystore_regs_done_valid,
-    input logic         [   DOMAIN_W-1:0]               keystore_regs_done_page,
-    input logic         [  NUM_SLOTS-1:0]               keystore_slot_bound,
-    input logic         [  NUM_SLOTS-1:0]               keystore_slot_usable,
-    input logic         [  NUM_SLOTS-1:0]               keystore_slot_hold,
-    input logic         [  NUM_SLOTS-1:0]               keystore_slot_closing,
-    input logic                                         keystore_tweak_block,
-    input logic                                         keystore_mac_block,
-    input logic         [  NUM_SLOTS-1:0][KEYUSE_W-1:0] keyuse_count,
-    input logic         [NUM_DOMAINS-1:0][         2:0] page_state_q,
-    input smie_ks_op_e  [NUM_DOMAINS-1:0]               page_op_q,
-    input logic         [NUM_DOMAINS-1:0][  SLOT_W-1:0] page_slot_q,
-    input logic                                         drain_push,
-    input logic                                         write_queue_ready,
-    input logic                                         write_start,
-    input logic         [   DOMAIN_W-1:0]               write_queue_page,
-    input logic                                         write_fire,
-    input logic                                         write_block_q,
-    input logic                                         write_zeroize_q,
-    input logic                                         write_keyload_q,
-    input logic         [   DOMAIN_W-1:0]               write_page_q,
-    input logic         [     SLOT_W-1:0]               write_slot_q,
-    input logic         [ NUM_COPIES-1:0]               copy_present,
-    input logic         [ NUM_COPIES-1:0]               reader_rd_en,
-    input logic         [ NUM_COPIES-1:0]               reader_rd_en_q,
-    input logic                                         live_free,
-    input logic         [   DOMAIN_W-1:0]               live_page_q,
-    input logic         [     SLOT_W-1:0]               live_slot_q
+    input logic                                          keystore_regs_cmd_ready,
+    input logic                                          keystore_regs_done_valid,
+    input logic          [   DOMAIN_W-1:0]               keystore_regs_done_page,
+    input logic          [  NUM_SLOTS-1:0]               keystore_slot_bound,
+    input logic          [  NUM_SLOTS-1:0]               keystore_slot_usable,
+    input logic          [  NUM_SLOTS-1:0]               keystore_slot_hold,
+    input logic          [  NUM_SLOTS-1:0]               keystore_slot_closing,
+    input logic                                          keystore_tweak_block,
+    input logic                                          keystore_mac_block,
+    input logic          [  NUM_SLOTS-1:0][KEYUSE_W-1:0] keyuse_count,
+    input logic                                          arb_keystore_pick_valid,
+    input logic          [     SLOT_W-1:0]               arb_keystore_pick_slot,
+    input logic                                          arb_keystore_pick_refuse,
+    input logic                                          mac_keystore_out_valid,
+    // only the context and the check results decide a last key use
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_mac_out_t                                 mac_keystore_out,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [  NUM_PORTS-1:0]               ingress_keystore_rdone_valid,
+    input logic          [  NUM_PORTS-1:0][  SLOT_W-1:0] ingress_keystore_rdone_slot,
+    input logic          [NUM_DOMAINS-1:0][         2:0] page_state_q,
+    input smie_ks_op_e   [NUM_DOMAINS-1:0]               page_op_q,
+    input logic          [NUM_DOMAINS-1:0][  SLOT_W-1:0] page_slot_q,
+    input logic                                          drain_push,
+    input logic                                          write_queue_ready,
+    input logic                                          write_start,
+    input logic          [   DOMAIN_W-1:0]               write_queue_page,
+    input logic                                          write_fire,
+    input logic                                          write_block_q,
+    input logic                                          write_zeroize_q,
+    input logic                                          write_keyload_q,
+    input logic          [   DOMAIN_W-1:0]               write_page_q,
+    input logic          [     SLOT_W-1:0]               write_slot_q,
+    input logic          [ NUM_COPIES-1:0]               copy_present,
+    input logic          [ NUM_COPIES-1:0]               reader_rd_en,
+    input logic          [ NUM_COPIES-1:0]               reader_rd_en_q,
+    input logic                                          live_free,
+    input logic          [   DOMAIN_W-1:0]               live_page_q,
+    input logic          [     SLOT_W-1:0]               live_slot_q
 );
 
   // page_state_q values of smie_keystore
@@ -74,6 +84,55 @@ module smie_keystore_chk
       keyuse_prev_q <= keyuse_count;
     end
   end
+
+  // Key uses of every slot from the port events, in force two cycles later. A use begins at a
+  // normal pick and ends at the upstream R handshake of a read or at the last MAC output of
+  // any other kind.
+  logic                               mac_last_use;
+  logic [NUM_SLOTS-1:0][KEYUSE_W-1:0] uses_q;
+  logic [NUM_SLOTS-1:0][KEYUSE_W-1:0] uses_prev_q;
+  logic [NUM_SLOTS-1:0][         2:0] use_ends;
+  logic [NUM_SLOTS-1:0]               use_ends_bad;
+
+  always_comb begin
+    case (mac_keystore_out.ctx.kind)
+      OP_WRITE, OP_INIT, OP_WBACK, OP_SCRUB, OP_RAW: mac_last_use = 1'b1;
+      OP_PWRITE: begin
+        mac_last_use = mac_keystore_out.merged || !mac_keystore_out.tag_equal
+            || !mac_keystore_out.gen_ok || mac_keystore_out.dn_err;
+      end
+      default: mac_last_use = 1'b0;
+    endcase
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      use_ends[s] = 3'(mac_keystore_out_valid && mac_last_use
+          && (mac_keystore_out.ctx.slot == SLOT_W'(s)));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        use_ends[s] += 3'(ingress_keystore_rdone_valid[p]
+            && (ingress_keystore_rdone_slot[p] == SLOT_W'(s)));
+      end
+      use_ends_bad[s] = KEYUSE_W'(use_ends[s]) > uses_q[s] + KEYUSE_W'(arb_keystore_pick_valid
+          && !arb_keystore_pick_refuse && (arb_keystore_pick_slot == SLOT_W'(s)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uses_q      <= '0;
+      uses_prev_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        uses_q[s] <= uses_q[s] - KEYUSE_W'(use_ends[s]) + KEYUSE_W'(arb_keystore_pick_valid
+            && !arb_keystore_pick_refuse && (arb_keystore_pick_slot == SLOT_W'(s)));
+      end
+      uses_prev_q <= uses_q;
+    end
+  end
+
+  a_keyuse_ends_begun :
+  assert property (@(posedge clk) disable iff (!rst_n) use_ends_bad == '0);
+
+  a_keyuse_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) keyuse_count == uses_prev_q);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     logic slot_loading;
@@ -196,6 +255,26 @@ module smie_keystore_chk
   a_blocked_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     !keystore_top_ready |-> keystore_tweak_block && keystore_mac_block);
+
+  // drains that wait for operations of their slot
+  logic drain_keyload_busy;
+  logic drain_release_busy;
+
+  always_comb begin
+    drain_keyload_busy = 1'b0;
+    drain_release_busy = 1'b0;
+    for (int p = 0; p < NUM_DOMAINS; p++) begin
+      if ((page_state_q[p] == PAGE_DRAIN) && (keyuse_count[page_slot_q[p]] != '0)) begin
+        drain_keyload_busy |= page_op_q[p] == KS_CMD_KEYLOAD;
+        drain_release_busy |= page_op_q[p] == KS_CMD_RELEASE;
+      end
+    end
+  end
+
+  cov_keyload_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_keyload_busy);
+  cov_release_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_release_busy);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

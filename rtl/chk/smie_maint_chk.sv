@@ -84,6 +84,20 @@ module smie_maint_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (ready != '0) |-> !maint_optable_req_valid || optable_maint_req_ready);
 
+  // the output holds exactly the request taken and not yet delivered
+  logic held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if ((ready != '0) || optable_maint_req_ready) begin
+      held_q <= ready != '0;
+    end
+  end
+
+  a_forwarded_once :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_optable_req_valid == held_q);
+
   // a waiting client is taken within three loads of the source
   logic [NUM_CLIENTS-1:0][1:0] passed_q;
 

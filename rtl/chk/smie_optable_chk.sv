@@ -4,41 +4,45 @@ module smie_optable_chk
   import smie_pkg::*;
   import smie_list_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic       [ NUM_OPS-1:0]           entry_valid_q,
-    input logic       [ NUM_OPS-1:0]           entry_hazard_wait_q,
-    input logic       [ NUM_OPS-1:0]           entry_id_wait_q,
-    input logic       [ NUM_OPS-1:0]           entry_id_append_q,
-    input logic       [ NUM_OPS-1:0]           entry_pending_q,
-    input logic       [ NUM_OPS-1:0]           entry_pending_set,
-    input logic       [ NUM_OPS-1:0]           entry_queued_q,
-    input logic       [ NUM_OPS-1:0]           entry_granted_q,
-    input logic       [ NUM_OPS-1:0]           entry_line_tail_q,
-    input logic       [ NUM_OPS-1:0]           entry_id_tail_q,
-    input smie_list_t                          entry_list_q            [NUM_OPS],
-    input logic                                alloc_valid_q,
-    input logic       [    OP_W-1:0]           alloc_op_q,
-    input logic                                merge_valid_m1_q,
-    input logic       [    OP_W-1:0]           merge_op_m1_q,
-    input logic                                pick_valid_g0,
-    input logic       [    OP_W-1:0]           pick_op_g0,
-    input smie_list_t                          arb_optable_pick_list,
-    input logic                                wake_valid_w1_q,
-    input logic       [    OP_W-1:0]           wake_op_w1_q,
-    input logic                                wake_valid_w2_q,
-    input logic       [    OP_W-1:0]           wake_op_w2_q,
-    input smie_list_t                          wake_list_w2_q,
-    input logic                                wake_fast_valid_w0,
-    input logic       [    OP_W-1:0]           wake_fast_op_w0,
-    input logic                                grant_valid_g1_q,
-    input logic       [    OP_W-1:0]           grant_op_g1_q,
-    input logic       [         1:0]           optable_arb_append_valid,
-    input smie_list_t [         1:0]           optable_arb_append_list,
-    input logic       [         3:0]           cpl_valid_c1_q,
-    input logic       [         3:0][OP_W-1:0] cpl_op_c1_q,
-    input logic       [NUM_SRCS-1:0]           src_optable_req_valid,
-    input logic       [NUM_SRCS-1:0]           optable_src_req_ready
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic          [ NUM_OPS-1:0]           entry_valid_q,
+    input logic          [ NUM_OPS-1:0]           entry_hazard_wait_q,
+    input logic          [ NUM_OPS-1:0]           entry_id_wait_q,
+    input logic          [ NUM_OPS-1:0]           entry_id_append_q,
+    input logic          [ NUM_OPS-1:0]           entry_pending_q,
+    input logic          [ NUM_OPS-1:0]           entry_pending_set,
+    input logic          [ NUM_OPS-1:0]           entry_queued_q,
+    input logic          [ NUM_OPS-1:0]           entry_granted_q,
+    input logic          [ NUM_OPS-1:0]           entry_line_tail_q,
+    input logic          [ NUM_OPS-1:0]           entry_id_tail_q,
+    input smie_list_t                             entry_list_q            [NUM_OPS],
+    input logic                                   alloc_valid_q,
+    input logic          [    OP_W-1:0]           alloc_op_q,
+    input logic                                   merge_valid_m1_q,
+    input logic          [    OP_W-1:0]           merge_op_m1_q,
+    input smie_op_kind_e                          merge_kind_m1_q,
+    input logic                                   merge_hazard_wait_m1,
+    input logic          [    OP_W-1:0]           merge_hazard_pred_m1_q,
+    input smie_op_kind_e [ NUM_OPS-1:0]           entry_kind_q,
+    input logic                                   pick_valid_g0,
+    input logic          [    OP_W-1:0]           pick_op_g0,
+    input smie_list_t                             arb_optable_pick_list,
+    input logic                                   wake_valid_w1_q,
+    input logic          [    OP_W-1:0]           wake_op_w1_q,
+    input logic                                   wake_valid_w2_q,
+    input logic          [    OP_W-1:0]           wake_op_w2_q,
+    input smie_list_t                             wake_list_w2_q,
+    input logic                                   wake_fast_valid_w0,
+    input logic          [    OP_W-1:0]           wake_fast_op_w0,
+    input logic                                   grant_valid_g1_q,
+    input logic          [    OP_W-1:0]           grant_op_g1_q,
+    input logic          [         1:0]           optable_arb_append_valid,
+    input smie_list_t    [         1:0]           optable_arb_append_list,
+    input logic          [         3:0]           cpl_valid_c1_q,
+    input logic          [         3:0][OP_W-1:0] cpl_op_c1_q,
+    input logic          [NUM_SRCS-1:0]           src_optable_req_valid,
+    input logic          [NUM_SRCS-1:0]           optable_src_req_ready
 );
 
   logic [NUM_OPS-1:0] parked;
@@ -149,6 +153,117 @@ module smie_optable_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_g0 && grant_valid_g1_q |-> pick_op_g0 != grant_op_g1_q);
 
+  // Each append numbers its entry within the list, lane W ahead of lane M, and a pick must
+  // return the number after the last one picked from that list.
+  logic [LIST_COUNT_W-1:0] list_appended_q[NUM_LISTS];
+  logic [LIST_COUNT_W-1:0] list_picked_q  [NUM_LISTS];
+  logic [LIST_COUNT_W-1:0] entry_serial_q [  NUM_OPS];
+  logic [LIST_COUNT_W-1:0] wake_serial;
+  logic [LIST_COUNT_W-1:0] merge_serial;
+
+  assign wake_serial = list_appended_q[append_index[0]] + 1'b1;
+  assign merge_serial = list_appended_q[append_index[1]] + 1'b1 +
+      LIST_COUNT_W'(optable_arb_append_valid[0] && (append_index[0] == append_index[1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_appended_q <= '{default: '0};
+      list_picked_q   <= '{default: '0};
+    end else begin
+      if (pick_valid_g0) begin
+        list_picked_q[pick_index] <= list_picked_q[pick_index] + 1'b1;
+      end
+      if (optable_arb_append_valid[0]) begin
+        list_appended_q[append_index[0]] <= wake_serial;
+      end
+      if (optable_arb_append_valid[1]) begin
+        list_appended_q[append_index[1]] <= merge_serial;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (optable_arb_append_valid[0]) begin
+      entry_serial_q[wake_op_w2_q] <= wake_serial;
+    end
+    if (optable_arb_append_valid[1]) begin
+      entry_serial_q[merge_op_m1_q] <= merge_serial;
+    end
+  end
+
+  a_pick_in_list_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_g0 |-> entry_serial_q[pick_op_g0] == list_picked_q[pick_index] + 1'b1);
+
+  // an appended entry is in no list and not in g1, and the lanes append different entries
+  logic [1:0][OP_W-1:0] append_op;
+
+  assign append_op = {merge_op_m1_q, wake_op_w2_q};
+
+  for (genvar k = 0; k < 2; k++) begin : g_lane
+    a_append_not_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      optable_arb_append_valid[k] |-> !entry_queued_q[append_op[k]] &&
+          !(grant_valid_g1_q && (grant_op_g1_q == append_op[k])));
+  end
+
+  a_lanes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    optable_arb_append_valid == 2'b11 |-> wake_op_w2_q != merge_op_m1_q);
+
+  // w0 takes a pending entry or the same-list successor, and a pending entry stays pending
+  // until it is taken, within NUM_OPS round-robin takes
+  logic [NUM_OPS-1:0]         pending_prev_q;
+  logic                       fast_prev_q;
+  logic [   OP_W-1:0]         fast_op_prev_q;
+  logic [NUM_OPS-1:0][OP_W:0] wake_passed_q;
+  logic                       wake_round_robin;
+  logic [NUM_OPS-1:0]         wake_w1_vec;
+  logic                       wake_over;
+
+  assign wake_round_robin = !wake_fast_valid_w0 && (entry_pending_q != '0);
+
+  always_comb begin
+    wake_w1_vec = '0;
+    wake_w1_vec[wake_op_w1_q] = wake_valid_w1_q;
+    wake_over = 1'b0;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      wake_over |= wake_passed_q[i] > (OP_W + 1)'(NUM_OPS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_prev_q <= '0;
+      fast_prev_q    <= 1'b0;
+      fast_op_prev_q <= '0;
+      wake_passed_q  <= '0;
+    end else begin
+      pending_prev_q <= entry_pending_q;
+      fast_prev_q    <= wake_fast_valid_w0;
+      fast_op_prev_q <= wake_fast_op_w0;
+      for (int i = 0; i < NUM_OPS; i++) begin
+        if (!entry_pending_q[i]) begin
+          wake_passed_q[i] <= '0;
+        end else if (wake_round_robin) begin
+          wake_passed_q[i] <= wake_passed_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_valid_w1_q |-> fast_prev_q ? (wake_op_w1_q == fast_op_prev_q) :
+        pending_prev_q[wake_op_w1_q]);
+
+  a_pending_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pending_prev_q & ~entry_pending_q & ~(fast_prev_q ? '0 : wake_w1_vec)) == '0);
+
+  a_wake_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !wake_over);
+
   // allocation only of free entries
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_q |-> !entry_valid_q[alloc_op_q]);
@@ -179,6 +294,28 @@ module smie_optable_chk
   a_tail_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((entry_line_tail_q | entry_id_tail_q) & ~entry_valid_q) == '0);
+
+  // arrivals that wait behind an operation of their line
+  smie_op_kind_e wait_kind;
+  smie_op_kind_e wait_pred_kind;
+  logic          wait_m1;
+
+  assign wait_kind      = merge_kind_m1_q;
+  assign wait_pred_kind = entry_kind_q[merge_hazard_pred_m1_q];
+  assign wait_m1        = merge_valid_m1_q && merge_hazard_wait_m1;
+
+  cov_read_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_m1 && wait_kind == OP_READ && wait_pred_kind inside {OP_WRITE, OP_PWRITE});
+  cov_init_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_m1 && wait_kind == OP_INIT && wait_pred_kind inside {OP_WRITE, OP_PWRITE});
+  cov_write_behind_init :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_m1 && wait_kind inside {OP_WRITE, OP_PWRITE} && wait_pred_kind == OP_INIT);
+  cov_scrub_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_m1 && wait_kind == OP_SCRUB && wait_pred_kind inside {OP_WRITE, OP_PWRITE});
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -58,6 +58,9 @@ module smie_regs_chk
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
+  cov_apb_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
+
   // key store command handshake, at most one command in progress per page
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -114,6 +114,10 @@ module smie_rverify_chk
     |-> rverify_faultq_record.kind inside {FAULT_READ, FAULT_PWRITE, FAULT_SCRUB,
     FAULT_DN_READ});
 
+  cov_scrub_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rverify_faultq_valid && rverify_faultq_record.kind == FAULT_SCRUB);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

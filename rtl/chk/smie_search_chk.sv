@@ -85,6 +85,21 @@ module smie_search_chk
       search_regs_done_valid |-> search_regs_done_result.flip_valid
       == MAX_FLIPS'((1 << search_regs_done_result.data_weight) - 1));
 
+  cov_correct_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid && (search_regs_done_result.code == CORRECT_FIXED));
+  cov_correct_none :
+  cover property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid && (search_regs_done_result.code == CORRECT_NONE));
+  cov_correct_ambiguous :
+  cover property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid && (search_regs_done_result.code == CORRECT_AMBIGUOUS));
+  cov_correct_stale :
+  cover property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      search_regs_done_valid && (search_regs_done_result.code == CORRECT_STALE));
+  cov_correct_shared :
+  cover property (@(posedge clk) disable iff (!rst_n || !checks_on_q) $countones(running_q) > 1);
+
   // key copy, never read while the key store writes
   search_key_block_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)

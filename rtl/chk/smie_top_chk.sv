@@ -10,7 +10,9 @@ module smie_top_chk
   // upstream handshakes
   input logic [NUM_PORTS-1:0]                 s_axi_awvalid,
   input logic [NUM_PORTS-1:0]                 s_axi_awready,
+  input logic [NUM_PORTS-1:0]                 s_axi_wvalid,
   input logic [NUM_PORTS-1:0]                 s_axi_wready,
+  input logic [NUM_PORTS-1:0][RESP_W-1:0]     s_axi_bresp,
   input logic [NUM_PORTS-1:0]                 s_axi_bvalid,
   input logic [NUM_PORTS-1:0]                 s_axi_bready,
   input logic [NUM_PORTS-1:0][ID_W-1:0]       s_axi_bid,
@@ -28,10 +30,14 @@ module smie_top_chk
   input logic                                 m_axi_arready,
   input logic                                 m_axi_rvalid,
   input logic                                 m_axi_rready,
+  input logic [RESP_W-1:0]                    m_axi_rresp,
   input logic                                 m_axi_awvalid,
   input logic                                 m_axi_awready,
+  input logic                                 m_axi_wvalid,
+  input logic                                 m_axi_wready,
   input logic                                 m_axi_bvalid,
   input logic                                 m_axi_bready,
+  input logic [RESP_W-1:0]                    m_axi_bresp,
   input logic                                 pready,
 
   // verdicts and releases
@@ -189,6 +195,86 @@ module smie_top_chk
   a_read_generation_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     mac_out_valid && mac_out.ctx.kind == OP_READ |-> mac_out.gen_ok);
+
+  // response kinds at the ports
+  logic up_r_okay;
+  logic up_r_slverr;
+  logic up_b_okay;
+  logic up_b_slverr;
+
+  always_comb begin
+    up_r_okay   = 1'b0;
+    up_r_slverr = 1'b0;
+    up_b_okay   = 1'b0;
+    up_b_slverr = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (s_axi_rvalid[port] && s_axi_rready[port]) begin
+        up_r_okay   |= s_axi_rresp[port] == RESP_OKAY;
+        up_r_slverr |= s_axi_rresp[port] == RESP_SLVERR;
+      end
+      if (s_axi_bvalid[port] && s_axi_bready[port]) begin
+        up_b_okay   |= s_axi_bresp[port] == RESP_OKAY;
+        up_b_slverr |= s_axi_bresp[port] == RESP_SLVERR;
+      end
+    end
+  end
+
+  cov_up_read_okay :
+  cover property (@(posedge clk) disable iff (!rst_n) up_r_okay);
+  cov_up_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) up_r_slverr);
+  cov_up_write_okay :
+  cover property (@(posedge clk) disable iff (!rst_n) up_b_okay);
+  cov_up_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) up_b_slverr);
+  cov_dn_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) dn_r_fire && m_axi_rresp != RESP_OKAY);
+  cov_dn_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) dn_b_fire && m_axi_bresp != RESP_OKAY);
+
+  // each upstream channel stalled at least once on every port
+  logic [NUM_PORTS-1:0] up_ar_stalled_q;
+  logic [NUM_PORTS-1:0] up_aw_stalled_q;
+  logic [NUM_PORTS-1:0] up_w_stalled_q;
+  logic [NUM_PORTS-1:0] up_r_stalled_q;
+  logic [NUM_PORTS-1:0] up_b_stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_ar_stalled_q <= '0;
+      up_aw_stalled_q <= '0;
+      up_w_stalled_q  <= '0;
+      up_r_stalled_q  <= '0;
+      up_b_stalled_q  <= '0;
+    end else begin
+      up_ar_stalled_q <= up_ar_stalled_q | (s_axi_arvalid & ~s_axi_arready);
+      up_aw_stalled_q <= up_aw_stalled_q | (s_axi_awvalid & ~s_axi_awready);
+      up_w_stalled_q  <= up_w_stalled_q | (s_axi_wvalid & ~s_axi_wready);
+      up_r_stalled_q  <= up_r_stalled_q | (s_axi_rvalid & ~s_axi_rready);
+      up_b_stalled_q  <= up_b_stalled_q | (s_axi_bvalid & ~s_axi_bready);
+    end
+  end
+
+  cov_up_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) &up_ar_stalled_q);
+  cov_up_aw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) &up_aw_stalled_q);
+  cov_up_w_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) &up_w_stalled_q);
+  cov_up_r_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) &up_r_stalled_q);
+  cov_up_b_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) &up_b_stalled_q);
+
+  // downstream, the memory stalls the request channels and the engine stalls R
+  cov_dn_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
+  cov_dn_aw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready);
+  cov_dn_w_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+  cov_dn_r_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

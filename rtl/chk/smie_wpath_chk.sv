@@ -186,6 +186,10 @@ module smie_wpath_chk
   a_bref_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wpath_ingress_bref_valid));
 
+  // a partial write of a line that fails its check
+  cov_pwrite_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) mac_out_pwrite_fail_s0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
