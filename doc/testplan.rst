@@ -447,3 +447,217 @@ The rate is the number of init lines over the cycles from the first to the last
 downstream AW of the job. The specification sets no target for it, so
 ``top_init_rate`` prints the figure alone and under load and fails only on a
 wrong answer or a job that does not complete.
+
+Soak and corner tests
+---------------------
+
+``top_soak`` runs everything the block does at once for about 27,000 cycles.
+Four feeders keep six requests waiting at each port: reads, full and partial
+writes (some with no strobe or a single one) and bursts, on eight slots whose
+pools of 16 to 24 lines make same-line requests common, with random IDs, AxSIZE,
+AxBURST and low address bits. A host process releases and rebinds slots to new
+domains, changes slot caps, port weights, the scrub interval, the masters'
+RREADY and BREADY rates and the memory's latency, jitter and ready rates. One
+process per domain page loads keys, starts init ranges, sets scrub regions,
+starts ``correct`` jobs and pops fault records. Every answer, record and command
+status is checked against the reference model, and the memory contents at the
+end.
+
+Faults are placed so that the model can predict them exactly:
+
+* A flip of 1 to 4 bits of a line or its tag is attached to a chosen full write
+  and applied in the memory model as that write lands, so it falls in the
+  line's order wherever the write does.
+* An RRESP or BRESP error is injected on a line used once, by a read, a partial
+  write or a full write followed by a read.
+* A ``correct`` job works on a damaged line of its own. One job in ten gets an
+  RRESP error on its raw read, and one in seven is raced by a full write after
+  its raw read, which may give STALE or the predicted result.
+* Scrub regions hold lines that nothing else touches, so every scrub read is
+  checked against the line the memory returned.
+
+An operation near a ``key_load`` of its slot may run under either key. No
+partial write of the slot is in flight from just before the CMD write until the
+slot has drained after completion. A read then returns the predicted data, with
+OKAY or with SLVERR and poison and an optional READ record. A line written in
+that window must afterwards hold its data tagged under the old or the new key,
+after which the model follows the memory. A release fuzzes the slot's open
+requests as in the other release tests, and its lines are resolved the same
+way once the slot has drained.
+
+``top_soak_reset`` runs the same traffic and asserts reset three times at random
+points. Every write, init line and write-back then keeps each of its possible
+outcomes, so that the line checks after each reset accept any state a reset can
+leave. A read of every port offered in zeroization must be taken in the first
+ready cycle and refused. The slots are then bound again with their keys, and the
+last run ends with the full checks. Both tests also check at every cycle that no
+two downstream transfers in flight share an ID or a line, that
+``m_axi_bready`` stays high, that no W beat is accepted before its AW and that
+no port is ready in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_dn_exact``
+     - RRESP errors on reads of an intact line (SLVERR, poison 0, data as read)
+       and of a line with three tag flips (poison 1), and on the reads of
+       partial writes to an intact and a damaged line, which are answered
+       SLVERR and write nothing. A BRESP error on a merged line. Partial writes
+       with no strobe write an intact line back unchanged and refuse a damaged
+       one. The records, DN_READ with the exact syndrome, DN_WRITE and PWRITE,
+       are compared one by one
+   * - ``top_burst_wire``
+     - Read bursts between single reads of the same and other IDs on four
+       ports with RREADY at 60%. The beats of each burst follow one another
+       with nothing else of the port between them, with SLVERR, zero data,
+       RUSER 0 and RLAST on the last. Requests with any AxSIZE, AxBURST and low
+       address bits, and the first and last line of the address space
+   * - ``top_wlast_free``
+     - ``top_burst_wire`` with WLAST driven on no beat or the wrong beat of
+       bursts and single writes, which the engine must ignore
+   * - ``top_cap_hold``
+     - Reads held by RREADY low stop at the read cap, a rebind with a higher
+       cap lets more through, and a cap lowered below the outstanding count
+       grants nothing until every earlier read is answered. Writes held by
+       BREADY low stop at a write cap of 1, while an init range of the slot
+       completes
+   * - ``top_cmd_busy``
+     - ``key_load`` and ``slot_release`` during a release from the host page,
+       ``slot_bind`` and ``slot_release`` during a release from the owner page,
+       and ``slot_release`` during a key load are BUSY. A ``slot_bind`` of the
+       same domain during a key load completes at once and its read cap of 1
+       then holds. A KEY_LOAD whose staging words went with a refused one
+       loads zero keys, and one with only K1 staged loads K2 as zero
+   * - ``top_fault_irq``
+     - ``irq`` follows IRQ_ENABLE and the queue. After an overflow the queue is
+       popped empty and OVERFLOW keeps the interrupt, a pop of the empty queue
+       reads zero, and only a 1 in bit 8 on the domain's own page clears
+       OVERFLOW and the drops
+   * - ``top_time_wrap``
+     - Two ports meet on one line in consecutive cycles for 400 cycles around
+       the wrap of the 16-bit arrival counter, beside hot-line traffic of four
+       ports
+   * - ``top_id_spacing``
+     - Reads of one ID alternating between two slots reach the memory at least
+       eight cycles apart, and 16 reads of one ID and slot reach it in 16
+       cycles
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per harness in ``dv/formal``, at most
+three side by side, and prints one line per proof and the totals. Every proof
+is unbounded. abc pdr finds its own invariant. smtbmc proves by k-induction,
+and where the property alone is not inductive (lists and fault queues) the
+harness also asserts the invariant that makes it so. A failed, undecided or
+timed-out proof, a missing tool or a crash fails the target. A failing proof
+listed in the ``[formal]`` section of ``dv/known_issues.txt`` is printed but
+does not fail the target, and a listed proof that passes does.
+
+Yosys reads the design through ``read_slang``, which takes immediate
+assertions and single-expression clocked assertions but no implications or
+sequences. Each harness therefore drives the unit from free inputs, keeps small
+helper flops (a shadow count, a followed item, a count of offers that passed a
+waiting requester) and asserts over them. The same property is written as
+concurrent SVA in the bound checker of the unit, where it runs in every
+Verilator simulation that includes the checker. A harness restricts its inputs
+to what the surrounding design delivers, and the checker asserts those
+restrictions too. Where the solver picks one item to follow, such as a record,
+a slot or a queue entry, the proof holds for every choice. Reset is asserted in
+the first cycle and may be asserted again in any later cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 17 34 11 9 15
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Engine
+     - Depth
+     - Checker property
+   * - ``smie_fifo``
+     - ``smie_fifo``, depths 3 and 4, 2 bits wide
+     - An item leaves after exactly the items pushed before it, with its own
+       data. The count, ``pop_valid`` and ``push_ready`` follow the handshakes
+     - abc pdr
+     - Unbounded
+     - ``smie_fifo_chk``: ``a_pop_order``, ``a_count_exact``
+   * - ``smie_ingress_order``
+     - ``smie_ingress_order``, 4 trackers, 4 IDs
+     - A tracker is blocked exactly while an older live tracker with its ID
+       exists
+     - abc pdr
+     - Unbounded
+     - ``smie_ingress_chk``: ``a_rd_order_exact``, ``a_wr_order_exact``
+   * - ``smie_optable_lists``
+     - ``smie_optable_lists``, 4 lists, 4 entries
+     - A pick returns the oldest entry appended to its list and not yet
+       picked, lane W appending ahead of lane M
+     - smtbmc bitwuzla
+     - Unbounded
+     - ``smie_optable_chk``: ``a_pick_in_list_order``
+   * - ``smie_optable_wake``
+     - ``smie_optable_wake``, 8 entries
+     - A pending entry stays pending until w0 takes it, w1 holds only an entry
+       that was pending or the same-list successor, and a pending entry is
+       taken within as many round-robin takes as there are entries
+     - abc pdr
+     - Unbounded
+     - ``smie_optable_chk``: ``a_pending_kept``, ``a_take_pending``,
+       ``a_wake_bound``
+   * - ``smie_keystore_keyuse``
+     - ``smie_keystore_keyuse``, full size
+     - The count of a slot equals the key uses of the slot begun and not
+       ended, two cycles after the events, so a zero count leaves no use
+       outstanding
+     - smtbmc yices
+     - Unbounded
+     - ``smie_keystore_chk``: ``a_keyuse_exact``
+   * - ``smie_faultq``
+     - ``smie_faultq``, full size
+     - A record filed to a queue with room is taken, and is the head once the
+       records filed before it are popped. A record filed to a full queue is
+       dropped, sets OVERFLOW and is counted in the drops until a clear
+     - smtbmc yices
+     - Unbounded
+     - ``smie_faultq_chk``: ``a_head_in_order``, ``a_count_exact``,
+       ``a_drops_exact``
+   * - ``smie_arb_group``
+     - ``smie_arb_group``, full size
+     - A slot with a refusal in every cycle is offered within 8 cycles. A slot
+       with a normal candidate and a positive deficit is offered within 8
+       cycles in which its group offers no refusal
+     - abc pdr
+     - Unbounded
+     - ``smie_arb_group_chk``: ``a_refuse_offered``, ``a_positive_offered``
+   * - ``smie_maint``
+     - ``smie_maint``, full size
+     - A request taken from a client reaches the op table once and unchanged,
+       and a waiting client is taken within three loads of the source
+     - abc pdr
+     - Unbounded
+     - ``smie_maint_chk``: ``a_taken_forwarded``, ``a_forwarded_once``,
+       ``a_round_robin``
+
+The restrictions on the inputs are asserted in simulation by
+``a_append_not_queued``, ``a_lanes_differ`` and ``a_pick_queued`` (lists),
+``a_pending_parked`` and ``a_fast_parked`` (wake stages),
+``a_rd_release_unblocked`` and ``a_wr_release_unblocked`` (ingress order),
+``a_keyuse_ends_begun`` (key use), ``a_pick_nonempty`` (arbiter group) and
+``a_client_stable`` (maintenance source).
+
+The op table as a whole is not proved, because its sizes are package constants
+shared with the arbiter. Its ready lists and wake stages are proved at reduced
+sizes through the ``LISTS`` and ``ENTRIES`` parameters of
+``smie_optable_lists`` and ``smie_optable_wake``, whose defaults are the full
+sizes. Same-line order across the hazard links rests on the models of
+``doc/ordering.rst`` and on simulation.
+
+All eight proofs pass with SymbiYosys 0.68 and Yosys 0.69. With three running
+side by side on a shared machine the target takes about a minute, and the
+longest proof (``smie_faultq``) about 45 seconds. Each sby file stops its proof
+after 300 seconds.

@@ -10,6 +10,11 @@ class smie_axi_item;
   longint               not_before;
   int                   w_gap;
 
+  // size, burst type and WLAST the engine ignores, and the beat that carries WLAST
+  bit           [  2:0] size            = 3'd6;
+  bit           [  1:0] burst           = 2'd1;
+  int                   wlast_beat      = -1;
+
   // w data of a write that waits for the answer of a read
   smie_axi_item         dep;
   bit           [511:0] dep_mask;
@@ -201,8 +206,8 @@ class smie_axi_master;
           vif.arid = ar_q[0].id;
           vif.araddr = ar_q[0].addr;
           vif.arlen = ar_q[0].len;
-          vif.arsize = 3'd6;
-          vif.arburst = 2'd1;
+          vif.arsize = ar_q[0].size;
+          vif.arburst = ar_q[0].burst;
           vif.aruser = 6'(ar_q[0].slot);
         end
       end
@@ -223,8 +228,8 @@ class smie_axi_master;
           vif.awid = aw_q[0].id;
           vif.awaddr = aw_q[0].addr;
           vif.awlen = aw_q[0].len;
-          vif.awsize = 3'd6;
-          vif.awburst = 2'd1;
+          vif.awsize = aw_q[0].size;
+          vif.awburst = aw_q[0].burst;
           vif.awuser = 6'(aw_q[0].slot);
         end
       end
@@ -247,7 +252,8 @@ class smie_axi_master;
           vif.wvalid = 1'b1;
           vif.wdata  = w_q[0].data[w_beat];
           vif.wstrb  = w_q[0].strb;
-          vif.wlast  = w_beat == int'(w_q[0].len);
+          if (w_q[0].wlast_beat < 0) vif.wlast = w_beat == int'(w_q[0].len);
+          else vif.wlast = w_beat == w_q[0].wlast_beat;
         end
       end
 

@@ -19,6 +19,13 @@ class smie_ddr_op;
   bit            [ 63:0] tag;
 endclass
 
+// bits flipped in the array as a chosen write lands, told from other writes by its data
+class smie_ddr_flip;
+  bit [511:0] data;
+  bit [511:0] data_mask;
+  bit [ 63:0] tag_mask;
+endclass
+
 class smie_ddr_model;
   virtual smie_tb_dn_if          vif;
   virtual smie_tb_ctl_if         ctl;
@@ -36,6 +43,7 @@ class smie_ddr_model;
   // error injection on chosen lines, one shot each
   int                            rd_error_lines  [smie_line_addr_t];
   int                            wr_error_lines  [smie_line_addr_t];
+  smie_ddr_flip                  land_flips      [smie_line_addr_t] [$];
 
   smie_ddr_op                    reads           [               $];
   smie_ddr_op                    aws             [               $];
@@ -218,6 +226,14 @@ class smie_ddr_model;
         op.data = l.data;
         op.tag = l.tag;
         if (strb != '1) error($sformatf("partial strobe %h on line %0h", strb, op.line));
+        if (land_flips.exists(op.line))
+          foreach (land_flips[op.line][k])
+            if (land_flips[op.line][k].data == l.data) begin
+              l.data ^= land_flips[op.line][k].data_mask;
+              l.tag ^= land_flips[op.line][k].tag_mask;
+              land_flips[op.line].delete(k);
+              break;
+            end
         if (wr_error_lines.exists(op.line)) begin
           op.error = 1'b1;
           wr_error_lines.delete(op.line);

@@ -62,6 +62,7 @@ class smie_expect;
   bit                    check_data  = 1'b1;
   bit                    okay_ok;
   bit                    poison_any;
+  bit                    fail_ok;
   smie_fault_rec         fault;
 endclass
 
@@ -209,6 +210,18 @@ class smie_model;
     return r;
   endfunction
 
+  // a record that is no longer expected leaves the queue it was filed to
+  function void unfile(int domain, smie_fault_rec r);
+    foreach (faults[domain][i]) begin
+      if (faults[domain][i] == r) begin
+        faults[domain].delete(i);
+        filed[domain]--;
+        if (queued[domain] > 0) queued[domain]--;
+        return;
+      end
+    end
+  endfunction
+
   function smie_expect refuse();
     smie_expect e = new();
     e.resp = 2'b10;
@@ -265,15 +278,20 @@ class smie_model;
     return refuse();
   endfunction
 
-  // a popped record must have been filed, and leaves the model queue
+  // a popped record must have been filed, and leaves the model queue. An exact mandatory record
+  // is taken first, so that a looser one is not used up in its place
   function bit pop_match(int domain, smie_line_addr_t line, int slot, int syndrome, int kind,
                          output smie_fault_rec found);
-    foreach (faults[domain][i]) begin
-      if (faults[domain][i].is_match(line, slot, syndrome, kind)) begin
-        found = faults[domain][i];
-        faults[domain].delete(i);
-        if (queued[domain] > 0) queued[domain]--;
-        return 1'b1;
+    for (int pass = 0; pass < 3; pass++) begin
+      foreach (faults[domain][i]) begin
+        smie_fault_rec r = faults[domain][i];
+        if ((pass == 0 && (r.optional || r.any_syndrome)) || (pass == 1 && r.optional)) continue;
+        if (r.is_match(line, slot, syndrome, kind)) begin
+          found = r;
+          faults[domain].delete(i);
+          if (queued[domain] > 0) queued[domain]--;
+          return 1'b1;
+        end
       end
     end
     return 1'b0;

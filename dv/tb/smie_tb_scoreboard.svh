@@ -34,6 +34,12 @@ class smie_sb_txn;
   endfunction
 endclass
 
+// tests that change expectations at arrival extend this
+class smie_sb_hook;
+  virtual function void arrived(smie_sb_txn t);
+  endfunction
+endclass
+
 class smie_scoreboard;
   smie_model                     model;
   smie_ddr_model                 ddr;
@@ -65,6 +71,10 @@ class smie_scoreboard;
   longint                        last_answer;
   int                            max_errors_shown                                 = 20;
   string                         history          [smie_line_addr_t]     [$];
+  smie_sb_hook                   hook;
+
+  // WLAST is not checked by the engine, so a test may drive it anywhere
+  bit                            wlast_free;
 
   // latency figures
   bit                            measure_latency;
@@ -184,6 +194,19 @@ class smie_scoreboard;
       t.exp.poison_any = 1'b1;
       r = model.file_fault(t.slot, t.line, 0, KIND_DN_READ);
       r.any_syndrome = 1'b1;
+      t.exp.fault = r;
+    end
+
+    // a partial write whose own read fails downstream writes nothing and files DN_READ alone
+    if (t.len == 0 && !t.exp.refused && t.is_write && t.strb != '1 && dn_rd_error.exists(t.line))
+    begin
+      bit [63:0] calc = model.tag_of(t.slot, t.line, t.old_line.data);
+      dn_rd_error.delete(t.line);
+      if (t.exp.fault != null) model.unfile(model.slots[t.slot].domain, t.exp.fault);
+      t.exp.resp = 2'b10;
+      model.mem[t.line] = t.old_line;
+      t.new_line = t.old_line;
+      t.exp.fault = model.file_fault(t.slot, t.line, $countones(calc ^ t.old_line.tag), KIND_DN_READ);
     end
     if (t.len == 0 && !t.exp.refused && t.is_write && t.exp.resp == 2'b00 && dn_wr_error.exists(
             t.line
@@ -196,7 +219,10 @@ class smie_scoreboard;
       model.mem[t.line] = t.old_line;
       r = model.file_fault(t.slot, t.line, 0, KIND_DN_WRITE);
       r.any_syndrome = 1'b1;
+      t.exp.fault = r;
     end
+    if (t.exp.refuse_ok && t.exp.fault != null) t.exp.fault.optional = 1'b1;
+    if (hook != null) hook.arrived(t);
   endfunction
 
   function void add_wbeat(smie_sb_txn t, bit [511:0] data, bit [63:0] strb, bit last);
@@ -205,9 +231,9 @@ class smie_scoreboard;
       t.strb = strb;
     end
     t.wbeats++;
-    if (last != (t.wbeats == int'(t.len) + 1))
+    if (!wlast_free && last != (t.wbeats == int'(t.len) + 1))
       error($sformatf("wlast %0d on beat %0d of %s", last, t.wbeats, t.show()));
-    if (last || t.wbeats == int'(t.len) + 1) t.data_done = 1'b1;
+    if ((last && !wlast_free) || t.wbeats == int'(t.len) + 1) t.data_done = 1'b1;
   endfunction
 
   function void answered_one(smie_sb_txn t);
@@ -255,6 +281,11 @@ class smie_scoreboard;
       refusals++;
     end else if (e.refuse_ok && rresp == 2'b10 && ruser == 1'b0) begin
       refusals++;
+    end else if (e.fail_ok && rresp == 2'b10 && ruser == 1'b1) begin
+      if (e.check_data && rdata != e.data)
+        error($sformatf("%s: data differs, seen %h expected %h", t.show(), rdata[63:0], e.data[63:0]
+              ));
+      poisoned++;
     end else begin
       if (rresp != e.resp) error($sformatf("%s: resp %0d, expected %0d", t.show(), rresp, e.resp));
       if (!e.poison_any && ruser != e.poison)

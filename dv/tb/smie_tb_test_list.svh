@@ -288,6 +288,46 @@ class smie_tests;
         smie_model_m6_test t = new(name);
         return t;
       end
+      "top_soak": begin
+        smie_soak_test t = new(name);
+        return t;
+      end
+      "top_soak_reset": begin
+        smie_soak_test t = new(name, 3);
+        return t;
+      end
+      "top_dn_exact": begin
+        smie_dn_exact_test t = new(name);
+        return t;
+      end
+      "top_burst_wire": begin
+        smie_burst_wire_test t = new(name);
+        return t;
+      end
+      "top_wlast_free": begin
+        smie_burst_wire_test t = new(name, 1'b1);
+        return t;
+      end
+      "top_cap_hold": begin
+        smie_cap_hold_test t = new(name);
+        return t;
+      end
+      "top_cmd_busy": begin
+        smie_cmd_busy_test t = new(name);
+        return t;
+      end
+      "top_fault_irq": begin
+        smie_fault_irq_test t = new(name);
+        return t;
+      end
+      "top_time_wrap": begin
+        smie_time_wrap_test t = new(name);
+        return t;
+      end
+      "top_id_spacing": begin
+        smie_id_spacing_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

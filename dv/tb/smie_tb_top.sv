@@ -95,10 +95,15 @@ module smie_tb_top #(
     assign s_axi_rready[p]  = up[p].rready;
   end
 
+  // the gate netlist has its build options fixed by synthesis and keeps no parameters
+`ifdef SMIE_GATE
+  smie_top u_dut (
+`else
   smie_top #(
       .SMIE_HAS_SEARCH(SMIE_HAS_SEARCH),
       .SMIE_HAS_SCRUB (SMIE_HAS_SCRUB)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (ctl.rst_n),
       .s_axi_awid   (s_axi_awid),
@@ -177,6 +182,7 @@ module smie_tb_top #(
 
   // one extra acceptance in the correction search, for the ambiguous test. A released variable
   // keeps its forced value until its driver runs again, so it is held low for a cycle first
+`ifndef SMIE_GATE
   if (SMIE_HAS_SEARCH) begin : g_force
     initial
       forever begin
@@ -190,6 +196,7 @@ module smie_tb_top #(
         ctl.force_accept = 1'b0;
       end
   end
+`endif
 
   initial begin
     smie_env env;
