@@ -27,6 +27,11 @@ export ADDER_MAP_FILE =
 # The op table's line CAM (256 x 34) compares every entry each cycle and stays flops. Every
 # other array over 4,096 bits fails syn/check_memories.py unless syn/flop_arrays.txt names it.
 export SYNTH_MEMORY_MAX_BITS = 8704
+# The op table maps with ABC's area script, because the speed script had not finished its
+# 411,000 cells after 57 minutes of CPU time. Its paths still keep over 1 ns of slack.
+ifeq ($(SMIE_UNIT),smie_optable)
+export ABC_AREA = 1
+endif
 
 # corners
 export CORNER = WC

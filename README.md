@@ -137,25 +137,40 @@ targets are the requirements' figures.
 | MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
 | `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
 
-Each unit below was synthesized alone at 2,500 ps and timed before placement at
-the slow corner, data pins only (`make synth-unit SYN_UNIT=<unit>`). Ports carry
-500 ps of input and output delay from `syn/constraint.sdc`, so a path from a
-port starts 500 ps into the cycle. Area includes the RAM macros. The register
-block, write path, downstream port and read verifier gained small changes for
-the maintenance commands after these runs and were not synthesized again.
+`make synth` synthesizes the full-size default build at 2,500 ps unit by unit
+and times the stitched netlist as one design before placement, at the slow
+corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
+Synthesis). Ports carry 500 ps of input and output delay from
+`syn/constraint.sdc`, so a path from a port starts 500 ps into the cycle. The
+whole design has 1,588,640 cells and 52 RAM macros in 223,308 µm², with a worst
+setup slack of +567.7 ps at WC and +1,295.9 ps at BC, and no negative setup
+path. Hold slack before the clock tree is built is +47.7 ps at WC and -2.0 ps
+at BC; it is reported only, because hold is repaired after placement. The
+longest unit run, the op table's, took 88 minutes on a shared 8-core machine,
+and stitching and timing took 29 minutes more.
 
-| Unit | Cells | Area (µm²) | RAM macros | Worst setup slack | Worst path |
+| Unit instance | Cells | Area (µm²) | RAM macros | Worst setup slack into the unit | Worst path |
 |---|---|---|---|---|---|
-| `smie_ingress` | 47,196 | 6,351 | 0 | +1,269 ps | `s_axi_arid` to the read order's `trk_blocked` |
-| `smie_keystore` | 39,858 | 10,129 | 3 | +1,313 ps | `tweak_keystore_rd_en` to `keystore_slot_gen` |
-| `smie_tweak` | 83,399 | 12,505 | 8 | +864 ps | `keystore_tweak_rd_key` to the round 2 state |
-| `smie_mac` | 289,685 | 38,670 | 0 | +568 ps | round 10 key of the final AES to `mac_out` |
-| `smie_arb` | 176,881 | 22,515 | 0 | +535 ps | slot `max_rd` to the deficit register of the last stage |
-| `smie_dnport` | 26,118 | 4,250 | 2 | +1,391 ps | AR FIFO read pointer to `m_axi_araddr` |
-| `smie_wpath` | 42,710 | 12,838 | 29 | +1,168 ps | `ingress_wpath_wbeat_valid` to `wpath_ingress_wbeat_ready` |
-| `smie_rverify` | 14,923 | 4,366 | 8 | +591 ps | `mac_out` to `rel_meta_s1_q` |
-| `smie_faultq` | 6,102 | 1,374 | 2 | +1,288 ps | `regs_faultq_pop_domain` to `refill_bank_q` |
-| `smie_regs` | 29,496 | 3,881 | 0 | +1,057 ps | `paddr` to `key1_q` |
+| `g_ingress[0..3].u_ingress` | 47,196 each | 6,351 each | 0 | +1,152.0 ps | `s_axi_wvalid[1]` to the port's read arrival FIFO |
+| `u_optable` | 411,662 | 51,816 | 0 | +1,248.1 ps | arbiter pick slot to an entry's queued flag |
+| `u_arb` | 176,881 | 22,515 | 0 | +748.2 ps | search job watch slot to the deficit register of the last stage |
+| `u_mac` | 289,685 | 38,670 | 0 | +567.7 ps | round 10 key of the final AES to `mac_out` |
+| `u_tweak` | 83,407 | 12,459 | 8 | +1,079.3 ps | key store RAM read to the round 2 state |
+| `u_keystore` | 39,861 | 10,013 | 3 | +1,420.7 ps | downstream R slice count to `keystore_slot_gen` |
+| `g_search.u_search` | 266,117 | 33,810 | 0 | +1,074.5 ps | ingress arrival FIFO pointer to a job's stale watch |
+| `u_wpath` | 42,739 | 12,700 | 29 | +1,486.2 ps | `s_axi_wvalid` to the write buffer entry |
+| `u_rverify` | 14,453 | 4,279 | 8 | +1,169.4 ps | `mac_out` to the upstream R register |
+| `u_dnport` | 26,120 | 4,239 | 2 | +1,463.8 ps | `m_axi_rid` to the R slice |
+| `u_faultq` | 6,104 | 1,362 | 2 | +1,484.4 ps | downstream write completion to a fault bank |
+| `u_regs` | 29,496 | 3,881 | 0 | +1,056.6 ps | `paddr` to `key1_q` |
+| `u_init` | 5,135 | 680 | 0 | +869.8 ps | ingress arrival FIFO pointer to the run line register |
+| `g_scrub.u_scrub` | 7,630 | 1,028 | 0 | +884.4 ps | region register to region register |
+| `u_maint` | 613 | 82 | 0 | +1,455.9 ps | ingress arrival FIFO pointer to the maintenance request |
+| top level and outputs | 23 | 1 | 0 | +1,080.3 ps | `s_axi_wvalid` of port 1 to `s_axi_wready` of port 2 |
+
+Cells and area are each unit's own synthesis report; the slack and paths come
+from the stitched design (`make synth`). The op table maps with ABC's area
+script (`syn/config.mk`), and every other unit with the flow's speed script.
 
 `make test` ends with 124,154 passed and 0 failed checks. The unit testbenches
 count individual checks (crypto 99,209, key store and registers 24,032, correction
