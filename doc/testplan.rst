@@ -661,3 +661,173 @@ All eight proofs pass with SymbiYosys 0.68 and Yosys 0.69. With three running
 side by side on a shared machine the target takes about a minute, and the
 longest proof (``smie_faultq``) about 45 seconds. Each sby file stops its proof
 after 300 seconds.
+
+Coverage
+--------
+
+``make coverage`` measures the design files ``rtl/*.sv`` over the tests of
+``make test``. It builds both top-level configurations and every unit
+testbench again with Verilator's line and user coverage counters
+(``--coverage-line --coverage-user``) in ``$(BUILD)/cov``, runs each test with
+the seed that ``make test`` gives it, merges the counters of all runs with
+``verilator_coverage`` and reports every file and the totals. The testbenches and the checkers under
+``rtl/chk`` are built without line counters and keep only their cover points.
+
+Verilator places a counter on each block of procedural statements and on each
+arm of a decision. Counters at the same source position are added up over
+instances, configurations and testbenches, and the two measures are taken from
+them as follows:
+
+* Lines. A source line is hit when a counter whose block holds the line has
+  counted at least once. The total is over the lines that some counter holds,
+  so continuous assignments and port connections, which carry no counter, are
+  not part of it. Six files have no counter at all (``smie_top``, the four
+  packages and ``smie_aes_key_step``).
+* Branches. Each arm of a decision is one branch, hit when its counter has
+  counted at least once. These are the counters of Verilator's branch type
+  (both arms of every ``if`` and every ``?:``) and the line counters that
+  Verilator marks ``case``, ``if``, ``else`` or ``elsif``, which are the items
+  of a ``case`` (``default`` included) and the arms of an ``if`` and
+  ``else if`` chain. Plain blocks such as an ``always`` body are not branches.
+
+The target fails when lines or branches are below 90% in total, when a run
+fails or leaves no coverage data, when a top-level test does not pass unless it
+is listed as failing in ``dv/known_issues.txt``, when a line of the merged data
+cannot be read, when a waiver no longer applies, or when a cover point below is
+missing from the data or never hit. It prints every file's figures, the
+counters still missed and one summary line per measure.
+
+``dv/coverage_waivers.txt`` lists each excluded range with the text its first
+line must hold, the kinds of counter it excludes where not all of them, and
+the reason. A waiver whose first line no longer holds its text, or whose range
+holds no missed counter, fails the target. Two reasons occur. A guard that no
+register value can reach is defensive. A block that ends in ``return`` is
+never counted, because Verilator 5.052 does not increment the counter of such
+a block, and the deficit refill of both arbiter levels and the status
+translation of the registers are written that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Measure
+     - ``make coverage``
+     - Target
+   * - Lines
+     - 100.0% (2,692 of 2,692), 99.4% before the waivers
+     - At least 90%
+   * - Branches
+     - 100.0% (1,056 of 1,056), 98.8% before the waivers
+     - At least 90%
+   * - Cover points
+     - 30 of 30 hit
+     - Every one hit
+
+The runs take about 10 CPU minutes and building the models from empty caches
+about 54, most of it in the testbench classes of the two top-level models,
+which compile as one job each. With ``JOBS=3`` on an 8-core machine shared
+with other work, the whole target took 38 minutes from empty caches.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` in a bound checker. The coverage
+target fails when one of them is missing from the data or never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``cov_up_read_okay``
+     - ``smie_top_chk``
+     - An upstream R beat is taken with OKAY
+   * - ``cov_up_read_slverr``
+     - ``smie_top_chk``
+     - An upstream R beat is taken with SLVERR
+   * - ``cov_up_write_okay``
+     - ``smie_top_chk``
+     - An upstream B is taken with OKAY
+   * - ``cov_up_write_slverr``
+     - ``smie_top_chk``
+     - An upstream B is taken with SLVERR
+   * - ``cov_dn_read_error``
+     - ``smie_top_chk``
+     - A downstream R is taken with an error response
+   * - ``cov_dn_write_error``
+     - ``smie_top_chk``
+     - A downstream B is taken with an error response
+   * - ``cov_up_ar_backpressure``
+     - ``smie_top_chk``
+     - ARVALID has waited without ARREADY on each of the four ports
+   * - ``cov_up_aw_backpressure``
+     - ``smie_top_chk``
+     - AWVALID has waited without AWREADY on each port
+   * - ``cov_up_w_backpressure``
+     - ``smie_top_chk``
+     - WVALID has waited without WREADY on each port
+   * - ``cov_up_r_backpressure``
+     - ``smie_top_chk``
+     - RVALID has waited without RREADY on each port
+   * - ``cov_up_b_backpressure``
+     - ``smie_top_chk``
+     - BVALID has waited without BREADY on each port
+   * - ``cov_dn_ar_backpressure``
+     - ``smie_top_chk``
+     - The memory holds ARREADY low while ARVALID is high
+   * - ``cov_dn_aw_backpressure``
+     - ``smie_top_chk``
+     - The memory holds AWREADY low while AWVALID is high
+   * - ``cov_dn_w_backpressure``
+     - ``smie_top_chk``
+     - The memory holds WREADY low while WVALID is high
+   * - ``cov_dn_r_backpressure``
+     - ``smie_top_chk``
+     - The engine holds RREADY low while RVALID is high
+   * - ``cov_apb_wait``
+     - ``smie_regs_chk``
+     - An APB access waits for PREADY
+   * - ``cov_read_behind_write``
+     - ``smie_optable_chk``
+     - A read waits behind a write or partial write of its line
+   * - ``cov_init_behind_write``
+     - ``smie_optable_chk``
+     - An init line waits behind an upstream write of its line
+   * - ``cov_write_behind_init``
+     - ``smie_optable_chk``
+     - An upstream write waits behind an init line of its line
+   * - ``cov_scrub_behind_write``
+     - ``smie_optable_chk``
+     - A scrub read waits behind an upstream write of its line
+   * - ``cov_keyload_in_flight``
+     - ``smie_keystore_chk``
+     - A key load drains while operations of its slot are in flight
+   * - ``cov_release_in_flight``
+     - ``smie_keystore_chk``
+     - A slot release drains while operations of its slot are in flight
+   * - ``cov_fault_overflow``
+     - ``smie_faultq_chk``
+     - A record is dropped because its domain's queue is full
+   * - ``cov_scrub_fault``
+     - ``smie_rverify_chk``
+     - A scrub read fails its check and files a SCRUB record
+   * - ``cov_pwrite_fail``
+     - ``smie_wpath_chk``
+     - A partial write meets a line that fails its check
+   * - ``cov_correct_fixed``
+     - ``smie_search_chk``
+     - A ``correct`` job ends FIXED
+   * - ``cov_correct_none``
+     - ``smie_search_chk``
+     - A ``correct`` job ends NONE
+   * - ``cov_correct_ambiguous``
+     - ``smie_search_chk``
+     - A ``correct`` job ends AMBIGUOUS
+   * - ``cov_correct_stale``
+     - ``smie_search_chk``
+     - A ``correct`` job ends STALE
+   * - ``cov_correct_shared``
+     - ``smie_search_chk``
+     - Two or more ``correct`` jobs are running at once

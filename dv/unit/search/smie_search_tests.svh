@@ -296,6 +296,25 @@ task automatic test_w3_start();
   expect_stale(d, "weight 3 ended by a release");
 endtask
 
+// a weight-3 job that shares the engine resumes inside the last block of weight 2, where the
+// run-ahead walk starts weight 3 at once
+task automatic test_w3_resume();
+  int d = 3;
+  int slot = 35;
+  start_job(d, slot, random_address(), 3, '{6, 90, 300}, 0, 0, 997);
+  start_job(6, 52, random_address(), 2, '{10, 420}, 0, 0, 997);
+  wait_done(6, 300000);
+  expect_fixed(6, "weight 2 beside a weight 3 job");
+  wait_candidates(d, candidates_of(2) + 2000);
+  check(job_live[d] && job_candidates[d] >= candidates_of(2) + 2000,
+        $sformatf("weight 3 resume: %0d candidates tested", job_candidates[d]));
+  slot_closing[slot] <= 1'b1;
+  wait_cycles(6);
+  slot_closing[slot] <= 1'b0;
+  wait_done(d, 5000);
+  expect_stale(d, "weight 3 resume ended by a release");
+endtask
+
 // one full weight-3 fix, outside continuous integration
 task automatic test_w3();
   int d = 0;
@@ -324,4 +343,5 @@ task automatic run_tests(string name);
   if (name == "all" || name == "budget") test_budget();
   if (name == "all" || name == "turns") test_turns();
   if (name == "all" || name == "w3_start") test_w3_start();
+  if (name == "all" || name == "w3_resume") test_w3_resume();
 endtask
