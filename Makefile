@@ -9,6 +9,15 @@ CCACHE := $(shell command -v ccache)
 export OBJCACHE ?= $(if $(CCACHE),ccache)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
+# C++ options of the verilated models. Verilator groups its output files by the job count unless
+# told otherwise, and a group that changes misses the cache, so the grouping is fixed here. The
+# top level keeps 16 groups and the unit testbenches one object per file. -O1 simulates as fast as
+# the default -Os and compiles in about half the time. Testbenches whose runs take a few seconds
+# build at -O0.
+VERILATOR_TOP_CXX := --output-groups 16 -MAKEFLAGS OPT_FAST=-O1
+VERILATOR_LONG_CXX := --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+VERILATOR_SHORT_CXX := --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
+
 RTL_F := rtl/smie.f
 CHK_F := rtl/smie_chk.f
 PARAMS_default := -GSMIE_HAS_SEARCH=1 -GSMIE_HAS_SCRUB=1
@@ -43,7 +52,7 @@ test:
 	@scripts/run_tests.sh $(BUILD) $(JOBS)
 
 mutants:
-	@scripts/mutants.py run --build $(BUILD)/mutants
+	@scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
@@ -51,14 +60,20 @@ clean:
 check-regs-header:
 	@python3 scripts/check_regs_header.py
 
-# the command continuous integration runs. Lint and elab run niced beside the tests, and every
-# step runs to its end so that one failure does not hide another
+# the command continuous integration runs. Lint and elab run niced beside the tests. The planted
+# faults, coverage and formal follow the tests side by side, the faults first because their builds
+# take the tests' objects from ccache. Every step runs to its end so that one failure does not hide
+# another
 ci:
 	@mkdir -p $(BUILD)/logs; status=0; \
 	nice -n 10 $(MAKE) -s lint >$(BUILD)/logs/lint.log 2>&1 & lint=$$!; \
 	nice -n 10 $(MAKE) -s elab >$(BUILD)/logs/elab.log 2>&1 & elab=$$!; \
 	$(MAKE) -s test || status=1; \
+	$(MAKE) -s coverage JOBS=4 >$(BUILD)/logs/coverage.log 2>&1 & coverage=$$!; \
+	$(MAKE) -s formal >$(BUILD)/logs/formal.log 2>&1 & formal=$$!; \
+	$(MAKE) -s mutants JOBS=6 || status=1; \
 	wait $$lint || { status=1; echo "lint failed"; }; cat $(BUILD)/logs/lint.log; \
 	wait $$elab || { status=1; echo "elab failed"; }; cat $(BUILD)/logs/elab.log; \
-	JOBS=2 scripts/mutants.py run --build $(BUILD)/mutants || status=1; \
+	wait $$formal || { status=1; echo "formal failed"; }; cat $(BUILD)/logs/formal.log; \
+	wait $$coverage || { status=1; echo "coverage failed"; }; cat $(BUILD)/logs/coverage.log; \
 	exit $$status

@@ -30,7 +30,7 @@ CRYPTO_VECTORS := \
 # aes round pipeline, tweak and mac with their checkers, one build
 $(CRYPTO_BIN): $(CRYPTO_RTL) $(CRYPTO_TB) mk/crypto.mk
 	@mkdir -p $(CRYPTO_BUILD)
-	verilator --binary --timing --assert -j $(JOBS) \
+	verilator --binary --timing --assert -j $(JOBS) $(VERILATOR_SHORT_CXX) \
 	  --x-initial unique --x-assign unique \
 	  --top-module smie_crypto_tb -Mdir $(CRYPTO_BUILD)/obj \
 	  $(CRYPTO_RTL) $(CRYPTO_TB)

@@ -39,8 +39,8 @@ DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial
 # warnings do not stop the test build, because the lint target owns them
 $(DV_BUILD)/%/smie_tb: $(DV_SRCS)
 	@mkdir -p $(DV_BUILD)/$*
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps \
+	verilator --binary --timing --assert -j $(JOBS) $(VERILATOR_TOP_CXX) \
+	  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
 	  -f $(DV_RTL_F) $(DV_CHK_ARGS) -Idv/tb -f $(DV_TB_F) --top-module smie_tb_top $(PARAMS_$*) \
 	  --Mdir $(DV_BUILD)/$*/obj -o ../smie_tb
 
@@ -76,13 +76,21 @@ test-maint: $(DV_BUILD)/default/smie_tb
 # passes does, so that the list stays true
 DV_KNOWN := dv/known_issues.txt
 
+# the longest tests start first and the minimal build next, so that the short default tests fill
+# the last slots
+DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_time_wrap top_init_rate \
+  top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness top_hot_line
+DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
+DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
+
 test-top: tb-build
 	@mkdir -p $(DV_BUILD)/logs
 	@rm -f $(DV_BUILD)/logs/*.log
 	@awk '/^\[/ { section = $$0; next } section == "[failing]" && NF >= 2 { print }' \
 	  $(wildcard $(DV_KNOWN)) /dev/null >$(DV_BUILD)/logs/known.txt
-	@( for t in $(DV_TESTS); do echo "default $${t%%:*} $${t##*:}"; done; \
-	   for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done ) | \
+	@( for t in $(DV_TESTS_FIRST); do echo "default $${t%%:*} $${t##*:}"; done; \
+	   for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done; \
+	   for t in $(DV_TESTS_REST); do echo "default $${t%%:*} $${t##*:}"; done ) | \
 	  xargs -P $(JOBS) -L 1 sh -c 'log=$(DV_BUILD)/logs/$$0_$$1.log; \
 	    $(DV_BUILD)/$$0/smie_tb +TEST=$$1 +SEED=$$2 +verilator+seed+$$2 \
 	      +verilator+rand+reset+2 >$$log 2>&1; \

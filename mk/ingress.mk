@@ -13,7 +13,8 @@ INGRESS_UNIT_SRC := rtl/smie_pkg.sv rtl/smie_fifo.sv rtl/smie_ram_1r1w.sv \
 $(INGRESS_UNIT_OBJ)/Vsmie_ingress_tb: $(INGRESS_UNIT_SRC) \
   $(INGRESS_UNIT_DIR)/smie_ingress_tb_finish.cpp
 	@mkdir -p $(INGRESS_UNIT_OBJ)
-	verilator --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique --timescale 1ns/100ps \
+	verilator --binary --timing --assert -j $(JOBS) $(VERILATOR_SHORT_CXX) \
+	  --x-initial unique --x-assign unique --timescale 1ns/100ps \
 	  --top-module smie_ingress_tb --Mdir $(INGRESS_UNIT_OBJ) \
 	  -CFLAGS -DVL_USER_FINISH $(INGRESS_UNIT_SRC) $(INGRESS_UNIT_DIR)/smie_ingress_tb_finish.cpp
 

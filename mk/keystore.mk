@@ -27,7 +27,7 @@ KEYSTORE_TBS := \
 KEYSTORE_NAMES := $(foreach tb,$(KEYSTORE_TBS),$(word 1,$(subst :, ,$(tb))))
 
 # the testbenches are not held to the rtl lint rules
-KEYSTORE_VFLAGS := --binary --timing --assert -j $(JOBS) \
+KEYSTORE_VFLAGS := --binary --timing --assert -j $(JOBS) $(VERILATOR_SHORT_CXX) \
   --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style
 

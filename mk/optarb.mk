@@ -15,8 +15,8 @@ OPTARB_DEPS := rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK
 
 $(OPTARB_BIN): $(OPTARB_DEPS)
 	@mkdir -p $(OPTARB_BUILD)/obj
-	verilator --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --x-initial unique --x-assign unique -Idv/unit/optarb \
+	verilator --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) $(VERILATOR_LONG_CXX) \
+	  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique -Idv/unit/optarb \
 	  --top-module smie_optarb_tb --Mdir $(OPTARB_BUILD)/obj -o smie_optarb_tb \
 	  rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(ARB_SRC) $(OPTABLE_CHK) $(ARB_CHK) $(OPTARB_TB)
 

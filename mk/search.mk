@@ -14,7 +14,8 @@ SEARCH_DEPS := $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB) dv/unit/search/smie_sear
 
 $(SEARCH_BIN): $(SEARCH_DEPS)
 	@mkdir -p $(SEARCH_BUILD)/obj
-	verilator --binary --timing --assert -j $(or $(JOBS),3) -O3 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j $(or $(JOBS),3) -O3 $(VERILATOR_LONG_CXX) \
+	  -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -Idv/unit/search -Idv/tb \
 	  --top-module smie_search_tb --Mdir $(SEARCH_BUILD)/obj -o smie_search_tb \
 	  $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB)

@@ -12,8 +12,8 @@ WRV_SEED ?= 1
 
 $(WRV_BUILD)/Vsmie_wrv_tb: $(WRV_RTL) $(WRV_CHK) $(WRV_TB) $(WRV_INC)
 	@mkdir -p $(WRV_BUILD)
-	verilator --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
-	  -Idv/unit/wrv --top-module smie_wrv_tb -Mdir $(WRV_BUILD) -o Vsmie_wrv_tb \
+	verilator --binary --timing --assert -j $(JOBS) $(VERILATOR_SHORT_CXX) --x-initial unique \
+	  --x-assign unique -Idv/unit/wrv --top-module smie_wrv_tb -Mdir $(WRV_BUILD) -o Vsmie_wrv_tb \
 	  $(WRV_RTL) $(WRV_CHK) $(WRV_TB) >$(WRV_BUILD)/build.log 2>&1 || { cat $(WRV_BUILD)/build.log; exit 1; }
 
 # the summary goes last, and an assertion that stops the run counts as one failure

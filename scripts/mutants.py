@@ -62,6 +62,11 @@ UNIT_TESTS = {
     "smie_maint": "test-maint",
 }
 
+# rows start in this order of their test targets, the longest first, so that the short rows fill
+# the workers at the end
+TEST_ORDER = ["test-maint", "test-optarb", "test-search", "test-keystore", "test-crypto", "test-ingress",
+              "test-wrv"]
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|accept|_en\b|_en_|_we\b|state|count|cnt|credit|ptr|push|pop|fire|hold|wait|head|"
     r"tail|free|live|busy|pick|grant|hit|refill|eligible|charged|deficit|cap_|rst_n|order|last")
@@ -169,22 +174,28 @@ def apply(row, root):
     return True
 
 
-def run_one(row, build):
+def run_one(row, build, make_jobs):
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     if not apply(row, work):
-        return row, "gone", ""
-    result = subprocess.run(["make", "-s", row["test"], "BUILD=" + os.path.join(work, "build")], cwd=work,
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
+        return row, "gone", "", 0.0
+    command = ["make", "-s", row["test"], "BUILD=" + os.path.join(work, "build"), "JOBS=%d" % make_jobs]
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    log = process.stdout.read()
+    process.stdout.close()
+
+    # wait4 gives the processor time of this row's make and everything it ran
+    _, status, usage = os.wait4(process.pid, 0)
+    returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
     shutil.rmtree(work, ignore_errors=True)
     ran = re.search(r"[0-9]+ passed, [0-9]+ failed|Assertion failed|\$fatal|^FAIL|ERROR|watchdog", log, re.M)
-    if result.returncode == 0:
-        return row, "survived", log
+    if returncode == 0:
+        return row, "survived", log, seconds
     if not ran:
-        return row, "no build", log
-    return row, "killed", log
+        return row, "no build", log, seconds
+    return row, "killed", log, seconds
 
 
 def run(args):
@@ -203,26 +214,33 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     counts = {"killed": 0, "survived": 0, "no build": 0, "gone": 0}
     known = fixed = 0
+    total_seconds = 0.0
+    rank = {test: index for index, test in enumerate(TEST_ORDER)}
+    start_order = sorted(rows, key=lambda row: rank.get(row["test"], -1))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, log in pool.map(lambda r: run_one(r, args.build), rows):
-            listed = row["note"].startswith("known") or row["note"].startswith("waived")
-            print("%s %-8s %-9s %s:%s  %s -> %s" % (row["id"], verdict, row["test"], row["file"], row["line"],
-                                                 row["old"], row["new"]))
-            if listed and verdict == "survived":
-                print("known issue: %s survives, %s" % (row["id"], row["note"]))
-                known += 1
-                continue
-            if listed and verdict == "killed":
-                print("fixed, remove the note of %s: it is killed now" % row["id"])
-                fixed += 1
-                continue
-            counts[verdict] += 1
-            if verdict in ("survived", "no build") and args.verbose:
-                print(log[-2000:])
+        futures = [pool.submit(run_one, row, args.build, args.make_jobs) for row in start_order]
+        results = {future.result()[0]["id"]: future.result() for future in futures}
+    for row, verdict, log, seconds in (results[row["id"]] for row in rows):
+        total_seconds += seconds
+        listed = row["note"].startswith("known") or row["note"].startswith("waived")
+        print("%s %-8s %-13s %5.0f s  %s:%s  %s -> %s" % (row["id"], verdict, row["test"], seconds,
+                                                       row["file"], row["line"], row["old"], row["new"]))
+        if listed and verdict == "survived":
+            print("known issue: %s survives, %s" % (row["id"], row["note"]))
+            known += 1
+            continue
+        if listed and verdict == "killed":
+            print("fixed, remove the note of %s: it is killed now" % row["id"])
+            fixed += 1
+            continue
+        counts[verdict] += 1
+        if verdict in ("survived", "no build") and args.verbose:
+            print(log[-2000:])
     print("mutants: %d killed, %d proved equivalent, %d known survivors, %d survived, %d did not build, "
           "%d lines gone" % (counts["killed"], len(proved), known, counts["survived"], counts["no build"],
                              counts["gone"]))
     failed = counts["survived"] + counts["no build"] + counts["gone"] + fixed
+    print("mutants: %.0f processor seconds" % total_seconds)
     print("%d passed, %d failed" % (counts["killed"], failed))
     return 0 if failed == 0 else 1
 
@@ -237,7 +255,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--all", action="store_true")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows run at once")
+    run_parser.add_argument("--make-jobs", type=int, default=2, help="compile jobs of each row")
     run_parser.add_argument("--verbose", action="store_true")
     run_parser.add_argument("--rows", default="", help="comma-separated row ids")
     args = parser.parse_args()

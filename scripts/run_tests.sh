@@ -18,9 +18,13 @@ run_suite() {
   fi
 }
 
+# each suite's processor time (user and system, its children included) goes to a file of its own
 declare -A pids
 for suite in "${suites[@]}"; do
-  run_suite "$suite" >"$logs/$suite.log" 2>&1 &
+  (
+    TIMEFORMAT='%U %S'
+    { time run_suite "$suite" >"$logs/$suite.log" 2>&1; } 2>"$logs/$suite.cpu"
+  ) &
   pids[$suite]=$!
 done
 
@@ -45,7 +49,8 @@ for suite in "${suites[@]}"; do
   fi
   pass=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")
   fail=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$summary")
-  echo "$suite: $pass passed, $fail failed"
+  seconds=$(awk '{ printf "%.0f", $1 + $2 }' "$logs/$suite.cpu" 2>/dev/null)
+  echo "$suite: $pass passed, $fail failed, ${seconds:-?} processor seconds"
   grep -E '^known issue|^fixed, remove' "$log" || true
   total_pass=$((total_pass + pass))
   total_fail=$((total_fail + fail))
