@@ -724,9 +724,8 @@ translation of the registers are written that way.
      - Every one hit
 
 The runs take about 10 CPU minutes and building the models from empty caches
-about 54, most of it in the testbench classes of the two top-level models,
-which compile as one job each. With ``JOBS=3`` on an 8-core machine shared
-with other work, the whole target took 38 minutes from empty caches.
+about 35. With ``JOBS=3`` on an 8-core machine shared with other work, the
+target took 37 minutes from empty caches and 5 minutes with the models built.
 
 Cover points
 ~~~~~~~~~~~~
