@@ -106,8 +106,9 @@ It runs `make lint` (Verilator `-Wall` and slang on the default and the minimal
 build), `make elab` (Yosys reads the whole design of both builds and fails on a
 latch, combinational loop, undriven or multiply driven net), `make test` (the
 register header check, every unit testbench and the top-level tests on both
-builds, random initial state, assertions on) and the planted faults of
-`dv/mutants/mutants.tsv`. Other targets: `make model` runs the Murphi models
+builds, random initial state, assertions on), then side by side the planted
+faults of `dv/mutants/mutants.tsv` (`make mutants`), `make coverage` and
+`make formal`. Other targets: `make model` runs the Murphi models
 (installs the Debian package rumur if missing), `make synth`, `make synth-unit`
 and `make pnr` run the OpenROAD flow (see `syn/`), `make search-w3` runs one
 full weight-3 correction at the unit level and `make search-w3-top` one at the
@@ -172,14 +173,25 @@ Cells and area are each unit's own synthesis report; the slack and paths come
 from the stitched design (`make synth`). The op table maps with ABC's area
 script (`syn/config.mk`), and every other unit with the flow's speed script.
 
-`make test` ends with 124,154 passed and 0 failed checks. The unit testbenches
+`make test` ends with 124,194 passed and 0 failed checks. The unit testbenches
 count individual checks (crypto 99,209, key store and registers 24,032, correction
-search 518, register header 218) or tests (ingress and downstream port 23, op
+search 544, register header 218) or tests (ingress and downstream port 23, op
 table and arbiter 27 on each of two seeds, write path and read verifier 17), and
-the top-level suite counts 72 tests on the default build and 11 on the minimal
+the top-level suite counts 82 tests on the default build and 15 on the minimal
 build. `make lint` and `make elab` are clean on both builds. The
 false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and 1.7e-12
 for weight limits 1, 2 and 3.
+
+`make coverage` measures 100.0% of the counted lines and 100.0% of the branches
+of `rtl/*.sv` over every test suite, after four waivers with their reasons in
+`dv/coverage_waivers.txt` (99.4% and 98.8% without them), and every one of the
+30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
+block and branch counters, as `doc/testplan.rst` defines them; expression and
+toggle coverage are not measured. `make formal` proves eight properties of the
+FIFO, the read order, the ready lists, the wake stages, the key use count, the
+fault queue, the arbiter group and the maintenance pick, every one unbounded,
+at the sizes listed in `doc/testplan.rst`. The op table as a whole is not
+proved, because its sizes are package constants.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, because
 the MAC alone is close to 290,000 cells. Units under 40,000 cells go through
@@ -198,29 +210,36 @@ the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. No test is listed there
 now.
 
-- No full-design synthesis has finished, so no full-design cell count, area or
-  slack exists, and the gate-level test from unknown initial values has not
-  been run. A flat `make synth` of the design as it stood before the op table
-  rework was stopped after two hours, the last 87 minutes of them in ABC
-  technology mapping of a 134 MB gate netlist. The reworked `smie_optable` was
-  stopped in ABC after about 45 minutes of `make synth-unit`, and the
-  correction search, initializer, scrubber and maintenance source have not been
-  synthesized. The gate levels of the op table stages in `doc/design.rst` are
-  estimates, and the arbiter's worst path (62 pins) is past 30 levels although
-  its slack is positive.
-- `make pnr` has routed `smie_faultq` only. The other units under 40,000 cells
-  were not run, and `smie_ingress` (47,196 cells) and `smie_wpath` (42,710) have
-  grown past that size while still on the `make pnr` list.
-- Coverage and formal checks are not set up, although every unit now runs at
-  the top level.
-- `make ci` misses its aim of ten minutes. On 8 cores shared with other jobs
-  `make test` took 23.5 minutes (2,200 CPU seconds) before the search tests
-  were added, and the planted faults took 18 minutes with three workers. The
-  weight-2 search tests add about five CPU minutes, and the initializer and
-  scrubber faults each build the top-level model.
+- The full-design figures come from unit-by-unit synthesis, so no logic is
+  optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
+  maps with ABC's area script because the speed script had not finished after
+  57 minutes of CPU time. The arbiter's worst path (78 pins) and the MAC's (82
+  pins) are past 30 gate levels, although both keep more than 500 ps of slack.
+- The gate-level checks of `make gate` (`doc/testplan.rst`) have not passed on
+  the full netlist of 1.6 million cells. Icarus was stopped after 39 minutes
+  and 10 GB while compiling it for the reset check, and the Verilator build of
+  the top-level test, which verilates each unit's netlist alone, had not
+  finished when these figures were written.
+- `make pnr` has routed `smie_faultq`, `smie_init`, `smie_maint` and
+  `smie_scrub` with no negative slack and no router violation. The other units
+  under 40,000 cells (`smie_dnport`, `smie_regs`, `smie_rverify`,
+  `smie_keystore`) and the parts of `smie_ingress` (47,196 cells) and
+  `smie_wpath` (42,739) were not completed, and the units past 40,000 cells are
+  timed after synthesis only.
+- `make ci` misses its aim of half an hour. A clean run of `.ci/run` with an
+  empty HOME, on 8 cores shared with layout and gate-level runs, reached the end
+  of `make test` after 44 minutes; the planted faults, `make coverage` and
+  `make formal` follow side by side, and coverage builds its models from empty
+  caches in about 35 CPU minutes.
 - A full weight-3 correction at the top level (`make search-w3-top`, about 22.4
-  million cycles, estimated at close to two hours of simulation) has not been
-  run. In CI weight-3 jobs are started and ended by a release or a reset.
+  million cycles) has not been run to its end. A run at low priority was
+  stopped after 26 minutes of processor time. In CI weight-3 jobs are started
+  and ended by a release or a reset.
+- The soak and corner tests leave these rules untested at the top level:
+  FAULT_DROPS saturating at 65,535, the order of two fault records filed in one
+  cycle, two key loads ending their drains in the same cycle, all 256 op table
+  entries live at once, and a record filed for the domain that owned the slot
+  at grant after a rebind.
 - The AMBIGUOUS result needs two acceptances, which no chosen data can give, so
   `top_search_ambiguous` forces the search's acceptance signal for one cycle.
 - The initializer keeps at most 48 lines in flight, which holds it to about
