@@ -40,10 +40,13 @@ set macros 0
 set area 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  if { [$master isFiller] } {
+    continue
+  }
   set area [expr { $area + [$master getWidth] * [$master getHeight] }]
   if { [$master isBlock] } {
     incr macros
-  } elseif { [$master isCore] && ![$master isFiller] && ![$master isEndCap] } {
+  } elseif { [$master isCore] && ![$master isEndCap] } {
     incr cells
   }
 }
@@ -105,25 +108,18 @@ foreach pin [concat [all_registers -data_pins] $macro_pins] {
 }
 dict set endpoints ports [all_outputs]
 
-set clock_sources [get_full_name [get_property [all_clocks] sources]]
 set paths [open $::env(REPORTS_DIR)/smie_paths_$stage.txt w]
 foreach unit_name [lsort [dict keys $endpoints]] {
-  set path_end [lindex [find_timing_paths -path_delay max -corner [lindex $::env(CORNERS) 0] \
-    -to [dict get $endpoints $unit_name]] 0]
+  set path_end [lindex [find_timing_paths -path_delay max -sort_by_slack \
+    -corner [lindex $::env(CORNERS) 0] -to [dict get $endpoints $unit_name]] 0]
   if { $path_end == "" } {
     continue
   }
-  set path_pins [[$path_end path] pins]
-  set start ""
-  foreach pin [lreverse $path_pins] {
-    set name [get_full_name $pin]
-    if { $name ni $clock_sources && ![string match -nocase */clk $name] } {
-      set start $name
-      break
-    }
-  }
+  # data pins only, as the clock tree is part of the path once it is propagated
+  set points [get_property $path_end points]
   set text [format "%-24s slack %7.1f pins %3d %s -> %s" $unit_name \
-    [expr { [$path_end slack] * 1e12 }] [llength $path_pins] $start [get_full_name [lindex $path_pins 0]]]
+    [expr { [$path_end slack] * 1e12 }] [llength $points] \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
   puts "smie-path: $text"
   puts $paths $text
 }

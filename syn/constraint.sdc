@@ -12,10 +12,15 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock $clk_name -max $input_delay_max $data_inputs
-set_input_delay -clock $clk_name -min $input_delay_min $data_inputs
-set_output_delay -clock $clk_name -max $output_delay_max [all_outputs]
-set_output_delay -clock $clk_name -min $output_delay_min [all_outputs]
+# Port delays count from the clock at one register of the unit. The registers of the neighbouring
+# units hang on the same balanced tree, so counting from the clock port would turn the whole
+# insertion delay into skew and bury the inputs in hold buffers.
+set port_reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -clock $clk_name -reference_pin $port_reference -max $input_delay_max $data_inputs
+set_input_delay -clock $clk_name -reference_pin $port_reference -min $input_delay_min $data_inputs
+set_output_delay -clock $clk_name -reference_pin $port_reference -max $output_delay_max [all_outputs]
+set_output_delay -clock $clk_name -reference_pin $port_reference -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]

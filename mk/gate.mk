@@ -1,0 +1,111 @@
+GATE_BUILD = $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/syn/results/asap7/smie/smie_top/1_2_yosys.v
+GATE_TEST ?= top_port0
+GATE_SEED ?= 11
+GATE_VFLAGS ?=
+
+# Cell models are read where the flow keeps them, and the memory macros are our own. Verilator
+# takes its flops from the flow's dff.v and dv/gate in place of the sequential library.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LOGIC = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+  OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATE_MODELS_ICARUS = dv/gate/smie_gate_macros.v $(GATE_LOGIC) \
+  $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GATE_MODELS_VERILATOR = dv/gate/smie_gate_macros.v $(GATE_LOGIC) $(GATE_CELL_DIR)/dff.v \
+  dv/gate/smie_gate_flops.v
+
+# packages the testbench imports, since the netlist carries none
+GATE_PKGS = rtl/smie_pkg.sv rtl/smie_regs_pkg.sv
+
+define gate_inputs
+	@if [ -z "$$FLOW_HOME" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
+	  echo "gate: FLOW_HOME must name the flow directory of OpenROAD-flow-scripts"; exit 1; \
+	fi
+	@if [ ! -f "$(GATE_NETLIST)" ]; then \
+	  echo "gate: no netlist at $(GATE_NETLIST), run make synth or set GATE_NETLIST"; exit 1; \
+	fi
+endef
+
+.PHONY: gate gate-reset gate-test
+
+# both checks run to their end, and either fails the target
+gate:
+	@status=0; \
+	$(MAKE) -s gate-reset || status=1; \
+	$(MAKE) -s gate-test || status=1; \
+	exit $$status
+
+# from X through reset in Icarus, then every control output must be known
+gate-reset:
+	$(gate_inputs)
+	@mkdir -p $(GATE_BUILD)
+	@/usr/bin/time -f "gate-reset compile: %e s, %M KB peak" \
+	  -o $(GATE_BUILD)/reset_compile_time.txt \
+	  iverilog -g2012 -s smie_gate_reset_tb -o $(GATE_BUILD)/smie_gate_reset.vvp \
+	  dv/gate/smie_gate_reset_tb.v $(GATE_MODELS_ICARUS) $(GATE_NETLIST) \
+	  >$(GATE_BUILD)/reset_compile.log 2>&1 || \
+	  { cat $(GATE_BUILD)/reset_compile.log; echo "FAIL gate_reset: the netlist does not compile"; \
+	    exit 1; }
+	@cat $(GATE_BUILD)/reset_compile_time.txt
+	@if grep -q "expects .* bits" $(GATE_BUILD)/reset_compile.log; then \
+	  grep "expects .* bits" $(GATE_BUILD)/reset_compile.log; \
+	  echo "FAIL gate_reset: port widths differ from the netlist"; exit 1; \
+	fi
+	@vvp -n $(GATE_BUILD)/smie_gate_reset.vvp | tee $(GATE_BUILD)/reset.log
+	@grep -q "^PASS gate_reset" $(GATE_BUILD)/reset.log
+
+# One top-level test on the netlist, without the bound checkers that reach into the RTL. Verilator
+# needs several times the memory of the largest unit to read the whole netlist at once, so the
+# netlist is split into its units, and each unit is verilated alone into a library that the
+# testbench links. The dataflow optimizer is off, because it adds about half to the time of a
+# unit and gains little on mapped logic. The C++ is compiled without optimization, because the
+# test is short and the compile takes most of the time, and outside the compiler cache, which it
+# would otherwise fill.
+GATE_SPLIT = $(GATE_BUILD)/netlist
+GATE_OBJ = $(GATE_BUILD)/obj
+GATE_CXX_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OBJCACHE=
+GATE_VERILATOR = verilator -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps -fno-dfg $(GATE_VFLAGS)
+
+$(GATE_BUILD)/smie_tb: $(wildcard $(GATE_NETLIST)) dv/gate/smie_gate_macros.v \
+  dv/gate/smie_gate_flops.v $(GATE_PKGS) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+	$(gate_inputs)
+	@rm -rf $(GATE_SPLIT) $(GATE_OBJ)
+	@mkdir -p $(GATE_SPLIT) $(GATE_OBJ)/top
+	@awk -v dir=$(GATE_SPLIT) \
+	  '/^module / { name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v" } \
+	  file { print > file } /^endmodule/ { close(file); file = "" }' $(GATE_NETLIST)
+	@/usr/bin/time -f "gate-test compile: %e s, %M KB peak" -o $(GATE_BUILD)/test_compile_time.txt \
+	  sh -c 'set -e; libs=""; \
+	  for file in $(GATE_SPLIT)/*.v; do \
+	    unit=$$(basename $$file .v); [ $$unit = smie_top ] && continue; \
+	    echo "unit $$unit"; \
+	    mkdir -p $(GATE_OBJ)/$$unit; \
+	    $(GATE_VERILATOR) --cc --lib-create $$unit --top-module $$unit $(GATE_MODELS_VERILATOR) \
+	      $$file --Mdir $(GATE_OBJ)/$$unit; \
+	    $(MAKE) -C $(GATE_OBJ)/$$unit -f V$$unit.mk -j $(JOBS) $(GATE_CXX_OPT); \
+	    libs="$$libs $(GATE_OBJ)/$$unit/$$unit.sv $(abspath $(GATE_OBJ))/$$unit/lib$$unit.a"; \
+	  done; \
+	  echo "testbench"; \
+	  $(GATE_VERILATOR) --cc --exe --main --timing --assert -DSMIE_GATE $(GATE_PKGS) \
+	    $(GATE_MODELS_VERILATOR) $(GATE_SPLIT)/smie_top.v $$libs -Idv/tb -f $(DV_TB_F) \
+	    --top-module smie_tb_top \
+	    --Mdir $(GATE_OBJ)/top -o ../../smie_tb; \
+	  $(MAKE) -C $(GATE_OBJ)/top -f Vsmie_tb_top.mk -j $(JOBS) $(GATE_CXX_OPT)' \
+	  >$(GATE_BUILD)/test_compile.log 2>&1 || \
+	  { tail -40 $(GATE_BUILD)/test_compile.log; echo "FAIL gate_test: the netlist does not compile"; \
+	    exit 1; }
+	@cat $(GATE_BUILD)/test_compile_time.txt
+
+gate-test: $(GATE_BUILD)/smie_tb
+	$(gate_inputs)
+	@/usr/bin/time -f "gate-test run: %e s, %M KB peak" -o $(GATE_BUILD)/test_run_time.txt \
+	  $(GATE_BUILD)/smie_tb +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 >$(GATE_BUILD)/test.log 2>&1; \
+	  cat $(GATE_BUILD)/test_run_time.txt; \
+	  if grep -q "^PASS $(GATE_TEST)" $(GATE_BUILD)/test.log; then \
+	    echo "PASS gate_test $(GATE_TEST)"; \
+	  else \
+	    tail -20 $(GATE_BUILD)/test.log; \
+	    echo "FAIL gate_test $(GATE_TEST) (log $(GATE_BUILD)/test.log)"; exit 1; \
+	  fi

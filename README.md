@@ -215,7 +215,7 @@ now.
   maps with ABC's area script because the speed script had not finished after
   57 minutes of CPU time. The arbiter's worst path (78 pins) and the MAC's (82
   pins) are past 30 gate levels, although both keep more than 500 ps of slack.
-- The gate-level checks of `make gate` (`doc/testplan.rst`) have not passed on
+- The gate-level checks of `make gate` (`mk/gate.mk`) have not passed on
   the full netlist of 1.6 million cells. Icarus was stopped after 39 minutes
   and 10 GB while compiling it for the reset check, and the Verilator build of
   the top-level test, which verilates each unit's netlist alone, had not
