@@ -830,3 +830,67 @@ target fails when one of them is missing from the data or never hit.
    * - ``cov_correct_shared``
      - ``smie_search_chk``
      - Two or more ``correct`` jobs are running at once
+
+Gate-level tests
+----------------
+
+``make gate`` checks the netlist that ``make synth`` writes, or the one named
+by ``GATE_NETLIST``. It reads the cell models from the flow directory in
+``FLOW_HOME``, is run by hand after synthesis and is not part of CI. Both checks
+below run to their end, and the target fails if either fails or cannot run.
+
+``gate-test`` builds the top-level testbench against the netlist in place of
+the RTL and runs ``top_port0`` with seed 11 from random initial state, with the
+Verilator options of the RTL runs (``--x-initial unique``,
+``+verilator+rand+reset+2``). The test sends 300 requests through port 0 with
+back-pressure on both sides, and the scoreboard checks every answer against
+the reference model. It reads nothing inside the design. With ``SMIE_GATE``
+defined the testbench instantiates ``smie_top`` without parameters, because
+the netlist keeps none and is synthesized with the search and the scrubber, and
+it leaves out the forced acceptance of ``top_search_ambiguous``. The bound
+checkers are not compiled, because they bind to RTL signals.
+
+Verilator needs several times the memory of the largest unit to read the whole
+netlist at once. The target therefore splits the netlist into its units,
+verilates each unit alone into a library, and builds the testbench with the
+glue module of ``smie_top`` and those libraries. The C++ is compiled without
+optimization.
+
+``gate-reset`` runs ``dv/gate/smie_gate_reset_tb.v`` in Icarus (``-g2012``).
+Every input is idle: valids low, readies high and the APB port unselected.
+``rst_n`` is X for 4 cycles, low for 16 and then high for 400 cycles. At every
+cycle after release the control outputs must be 0 or 1. These are the VALID
+and READY outputs of every AXI channel, ``pready``, ``pslverr`` and ``irq``.
+IDs, data, LAST and response codes travel with their VALID and are not
+checked. The harness names each control output that holds an X or Z bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Cells
+     - Icarus
+     - Verilator
+   * - Logic
+     - Library models (AO, INVBUF, OA and SIMPLE, RVT, TT)
+     - Library models
+   * - Flops
+     - Library models (SEQ), whose UDP tables give the X behaviour
+     - ``dff.v`` of the flow and ``dv/gate/smie_gate_flops.v``
+   * - Memory macros
+     - ``dv/gate/smie_gate_macros.v``
+     - ``dv/gate/smie_gate_macros.v``
+
+Verilator turns the UDP tables of the flop library into several times the code
+of a plain flop, so its build reads plain models of the two flops that
+synthesis uses (``DFFHQx4`` and ``DFFASRHQNx1``).
+
+The Verilog that the flow ships for the memory macros cannot be used.
+``fakeram7_64x256`` is an empty black box, and the register file models have
+the pins of a one-port RAM and merge a write into the old word with OR.
+``dv/gate/smie_gate_macros.v`` models the three macros with the pins of their
+Liberty views and the behaviour that ``smie_ram_1p`` and ``smie_ram_1r1w``
+expect: one cycle of read latency, active-high enables, a write mask per bit on
+the register files, and the old word from a read of the word written on the
+same edge. The read output is unknown after a cycle without a read, so a
+wrapper that failed to hold its last word would fail the test.

@@ -57,10 +57,10 @@ gate-reset:
 # One top-level test on the netlist, without the bound checkers that reach into the RTL. Verilator
 # needs several times the memory of the largest unit to read the whole netlist at once, so the
 # netlist is split into its units, and each unit is verilated alone into a library that the
-# testbench links. The dataflow optimizer is off, because it adds about half to the time of a
-# unit and gains little on mapped logic. The C++ is compiled without optimization, because the
-# test is short and the compile takes most of the time, and outside the compiler cache, which it
-# would otherwise fill.
+# testbench links. A library newer than the netlist and the models is kept. The dataflow optimizer
+# is off, because it adds about half to the time of a unit and gains little on mapped logic. The
+# C++ is compiled without optimization, because the test is short and the compile takes most of
+# the time, and outside the compiler cache, which it would otherwise fill.
 GATE_SPLIT = $(GATE_BUILD)/netlist
 GATE_OBJ = $(GATE_BUILD)/obj
 GATE_CXX_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OBJCACHE=
@@ -70,7 +70,7 @@ GATE_VERILATOR = verilator -Wno-fatal -Wno-lint -Wno-style --x-initial unique --
 $(GATE_BUILD)/smie_tb: $(wildcard $(GATE_NETLIST)) dv/gate/smie_gate_macros.v \
   dv/gate/smie_gate_flops.v $(GATE_PKGS) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 	$(gate_inputs)
-	@rm -rf $(GATE_SPLIT) $(GATE_OBJ)
+	@rm -rf $(GATE_SPLIT) $(GATE_OBJ)/top
 	@mkdir -p $(GATE_SPLIT) $(GATE_OBJ)/top
 	@awk -v dir=$(GATE_SPLIT) \
 	  '/^module / { name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v" } \
@@ -79,12 +79,17 @@ $(GATE_BUILD)/smie_tb: $(wildcard $(GATE_NETLIST)) dv/gate/smie_gate_macros.v \
 	  sh -c 'set -e; libs=""; \
 	  for file in $(GATE_SPLIT)/*.v; do \
 	    unit=$$(basename $$file .v); [ $$unit = smie_top ] && continue; \
+	    lib=$(abspath $(GATE_OBJ))/$$unit/lib$$unit.a; \
+	    libs="$$libs $(GATE_OBJ)/$$unit/$$unit.sv $$lib"; \
+	    fresh=1; \
+	    for dep in $(GATE_NETLIST) $(GATE_MODELS_VERILATOR); do [ $$lib -nt $$dep ] || fresh=0; done; \
+	    if [ $$fresh = 1 ]; then echo "unit $$unit is up to date"; continue; fi; \
 	    echo "unit $$unit"; \
+	    rm -rf $(GATE_OBJ)/$$unit; \
 	    mkdir -p $(GATE_OBJ)/$$unit; \
 	    $(GATE_VERILATOR) --cc --lib-create $$unit --top-module $$unit $(GATE_MODELS_VERILATOR) \
 	      $$file --Mdir $(GATE_OBJ)/$$unit; \
 	    $(MAKE) -C $(GATE_OBJ)/$$unit -f V$$unit.mk -j $(JOBS) $(GATE_CXX_OPT); \
-	    libs="$$libs $(GATE_OBJ)/$$unit/$$unit.sv $(abspath $(GATE_OBJ))/$$unit/lib$$unit.a"; \
 	  done; \
 	  echo "testbench"; \
 	  $(GATE_VERILATOR) --cc --exe --main --timing --assert -DSMIE_GATE $(GATE_PKGS) \
