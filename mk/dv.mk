@@ -54,7 +54,9 @@ search-w3-top: $(DV_BUILD)/default/smie_tb
 	  +verilator+rand+reset+2 | tee $(DV_BUILD)/logs/search_w3.log
 	@grep -q "^PASS top_search_w3_time" $(DV_BUILD)/logs/search_w3.log
 
-# the initializer and scrubber tests on the default build, the test of their planted faults
+# the initializer and scrubber tests on the default build, the test of their planted faults. The
+# run ends at the first failing test, because a fault that stalls the initializer would otherwise
+# take every later test to its cycle watchdog
 DV_TESTS_MAINT := $(filter top_init_% top_scrub_% top_keyload_scrub:% top_reset_maint:% \
   top_maint_cmds:%,$(DV_TESTS))
 
@@ -65,7 +67,8 @@ test-maint: $(DV_BUILD)/default/smie_tb
 	  name=$${t%%:*}; seed=$${t##*:}; log=$(DV_BUILD)/logs/maint_$$name.log; \
 	  $(DV_BUILD)/default/smie_tb +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 >$$log 2>&1; \
-	  if grep -q "^PASS $$name" $$log; then echo "PASS $$name"; else echo "FAIL $$name (log $$log)"; fi; \
+	  if grep -q "^PASS $$name" $$log; then echo "PASS $$name"; \
+	  else echo "FAIL $$name (log $$log)"; break; fi; \
 	done | tee $(DV_BUILD)/logs/maint_summary.txt
 	@pass=$$(grep -c '^PASS' $(DV_BUILD)/logs/maint_summary.txt); \
 	  fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/maint_summary.txt); \

@@ -8,14 +8,22 @@ mkdir -p "$logs"
 
 suites=(check-regs-header test-crypto test-keystore test-ingress test-optarb test-wrv test-search test-top)
 
-# Every suite has its own build folder, so all of them run at once. The two top-level models are
-# the longest path, so they build side by side at full priority while the unit suites run niced.
+# Every suite has its own build folder, so all of them run at once. The two top-level models build
+# side by side at full priority while the unit suites run niced. The op table and arbiter suite is
+# as long as the top level, because its testbench compiles to one C++ function of some 80,000
+# lines and its two seeds run one after the other, so it keeps full priority too.
 run_suite() {
-  if [ "$1" = test-top ]; then
-    make -s -j2 tb-build BUILD="$build" JOBS=$(((jobs + 1) / 2)) && make -s test-top BUILD="$build" JOBS="$jobs"
-  else
-    nice -n 10 make -s -j3 "$1" BUILD="$build" JOBS=2
-  fi
+  case "$1" in
+    test-top)
+      make -s -j2 tb-build BUILD="$build" JOBS=$(((jobs + 1) / 2)) && make -s test-top BUILD="$build" JOBS="$jobs"
+      ;;
+    test-optarb)
+      make -s -j3 "$1" BUILD="$build" JOBS=2
+      ;;
+    *)
+      nice -n 10 make -s -j3 "$1" BUILD="$build" JOBS=2
+      ;;
+  esac
 }
 
 # each suite's processor time (user and system, its children included) goes to a file of its own
