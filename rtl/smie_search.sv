@@ -309,7 +309,7 @@ module smie_search
     end
   end
 
-  // accepted within w - j tag bits, and counts read only cand_accept because a testbench forces it
+  // accepted within w - j tag bits
   assign cmp_limit = jobs_ctrl_limit - cmp_pos_q.weight;
   assign cand_accept = cmp_valid_q && (tag_distance(cmp_diff_q) <= SYN_W'(cmp_limit));
 
