@@ -37,6 +37,11 @@ module smie_arb
     output logic                    arb_optable_pick_refuse
 );
 
+  // a0 needs at least two groups of eight slots, and list indices concatenate the slot
+  if ((NUM_SLOTS != 2 ** SLOT_W) || (NUM_GROUPS < 2)) begin : g_size_error
+    $error("NUM_SLOTS must be a power of two and at least 16");
+  end
+
   localparam int unsigned NUM_REQS = NUM_SRCS + 1;
   localparam int unsigned REQ_REFUSE = NUM_SRCS;
   localparam int unsigned CREDIT_W = 8;

@@ -10,20 +10,20 @@ package smie_list_pkg;
   localparam logic [CLASS_W-1:0] CLASS_PARTIAL = 2'd2;
   localparam logic [CLASS_W-1:0] CLASS_WBACK = 2'd3;
 
-  // table index: class x 320 + {source, slot}, then write-backs by slot, then refusals
+  // table index: class x CLASS_LISTS + {source, slot}, then write-backs by slot, then refusals
   localparam int unsigned CLASS_LISTS = NUM_SRCS * NUM_SLOTS;
   localparam int unsigned WBACK_LIST_BASE = 3 * CLASS_LISTS;
   localparam int unsigned REFUSE_LIST = WBACK_LIST_BASE + NUM_SLOTS;
   localparam int unsigned NUM_LISTS = REFUSE_LIST + 1;
-  localparam int unsigned LIST_INDEX_W = 11;
+  localparam int unsigned LIST_INDEX_W = $clog2(NUM_LISTS);
   localparam int unsigned LIST_COUNT_W = OP_W + 1;
 
   // candidate counts are saturated, three picks can be in flight
   localparam int unsigned SAT_COUNT_W = 3;
 
-  // slots of one arbiter group
-  localparam int unsigned GROUP_SLOTS = 8;
-  localparam int unsigned GROUP_SLOT_W = 3;
+  // Groups hold eight slots. A table of fewer slots, built without the arbiter, is one group.
+  localparam int unsigned GROUP_SLOTS = (NUM_SLOTS < 8) ? NUM_SLOTS : 8;
+  localparam int unsigned GROUP_SLOT_W = $clog2(GROUP_SLOTS);
   localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SLOTS;
   localparam int unsigned GROUP_W = SLOT_W - GROUP_SLOT_W;
 

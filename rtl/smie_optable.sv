@@ -48,6 +48,11 @@ module smie_optable
     output logic              optable_keystore_slot_live
 );
 
+  // list indices concatenate the source and the slot, and entry indices fill OP_W
+  if ((NUM_SLOTS != 2 ** SLOT_W) || (NUM_OPS != 2 ** OP_W)) begin : g_size_error
+    $error("NUM_SLOTS and NUM_OPS must be powers of two");
+  end
+
   localparam int unsigned NUM_CPL = 4;
   localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
   localparam int unsigned LANE_WAKE = 0;

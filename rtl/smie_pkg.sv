@@ -1,16 +1,30 @@
+// Sizes with a default per define. Only the op table and the arbiter are built at other sizes.
+`ifndef SMIE_NUM_PORTS
+`define SMIE_NUM_PORTS 4
+`endif
+`ifndef SMIE_ADDR_W
+`define SMIE_ADDR_W 40
+`endif
+`ifndef SMIE_NUM_SLOTS
+`define SMIE_NUM_SLOTS 64
+`endif
+`ifndef SMIE_NUM_OPS
+`define SMIE_NUM_OPS 256
+`endif
+
 // units use different subsets of the shared constants
 /* verilator lint_off UNUSEDPARAM */
 package smie_pkg;
 
-  // ports and sources
-  localparam int unsigned NUM_PORTS = 4;
-  localparam int unsigned PORT_W = 2;
-  localparam int unsigned NUM_SRCS = 5;
-  localparam int unsigned SRC_W = 3;
-  localparam int unsigned SRC_MAINT = 4;
+  // ports and sources, the maintenance source last
+  localparam int unsigned NUM_PORTS = `SMIE_NUM_PORTS;
+  localparam int unsigned PORT_W = $clog2(NUM_PORTS);
+  localparam int unsigned NUM_SRCS = NUM_PORTS + 1;
+  localparam int unsigned SRC_W = $clog2(NUM_SRCS);
+  localparam int unsigned SRC_MAINT = NUM_PORTS;
 
   // axi widths
-  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned ADDR_W = `SMIE_ADDR_W;
   localparam int unsigned DATA_W = 512;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned ID_W = 8;
@@ -29,8 +43,8 @@ package smie_pkg;
   localparam int unsigned SYN_W = 7;
 
   // slots and domains
-  localparam int unsigned NUM_SLOTS = 64;
-  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned NUM_SLOTS = `SMIE_NUM_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned NUM_DOMAINS = 8;
   localparam int unsigned DOMAIN_W = 3;
   localparam int unsigned GEN_W = 8;
@@ -38,8 +52,8 @@ package smie_pkg;
   localparam int unsigned CAP_W = 8;
 
   // op table, trackers and buffers
-  localparam int unsigned NUM_OPS = 256;
-  localparam int unsigned OP_W = 8;
+  localparam int unsigned NUM_OPS = `SMIE_NUM_OPS;
+  localparam int unsigned OP_W = $clog2(NUM_OPS);
   localparam int unsigned NUM_RD_TRK = 32;
   localparam int unsigned RD_TRK_W = 5;
   localparam int unsigned NUM_WR_TRK = 16;
