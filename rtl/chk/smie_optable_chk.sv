@@ -4,45 +4,52 @@ module smie_optable_chk
   import smie_pkg::*;
   import smie_list_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic          [ NUM_OPS-1:0]           entry_valid_q,
-    input logic          [ NUM_OPS-1:0]           entry_hazard_wait_q,
-    input logic          [ NUM_OPS-1:0]           entry_id_wait_q,
-    input logic          [ NUM_OPS-1:0]           entry_id_append_q,
-    input logic          [ NUM_OPS-1:0]           entry_pending_q,
-    input logic          [ NUM_OPS-1:0]           entry_pending_set,
-    input logic          [ NUM_OPS-1:0]           entry_queued_q,
-    input logic          [ NUM_OPS-1:0]           entry_granted_q,
-    input logic          [ NUM_OPS-1:0]           entry_line_tail_q,
-    input logic          [ NUM_OPS-1:0]           entry_id_tail_q,
-    input smie_list_t                             entry_list_q            [NUM_OPS],
-    input logic                                   alloc_valid_q,
-    input logic          [    OP_W-1:0]           alloc_op_q,
-    input logic                                   merge_valid_m1_q,
-    input logic          [    OP_W-1:0]           merge_op_m1_q,
-    input smie_op_kind_e                          merge_kind_m1_q,
-    input logic                                   merge_hazard_wait_m1,
-    input logic          [    OP_W-1:0]           merge_hazard_pred_m1_q,
-    input smie_op_kind_e [ NUM_OPS-1:0]           entry_kind_q,
-    input logic                                   pick_valid_g0,
-    input logic          [    OP_W-1:0]           pick_op_g0,
-    input smie_list_t                             arb_optable_pick_list,
-    input logic                                   wake_valid_w1_q,
-    input logic          [    OP_W-1:0]           wake_op_w1_q,
-    input logic                                   wake_valid_w2_q,
-    input logic          [    OP_W-1:0]           wake_op_w2_q,
-    input smie_list_t                             wake_list_w2_q,
-    input logic                                   wake_fast_valid_w0,
-    input logic          [    OP_W-1:0]           wake_fast_op_w0,
-    input logic                                   grant_valid_g1_q,
-    input logic          [    OP_W-1:0]           grant_op_g1_q,
-    input logic          [         1:0]           optable_arb_append_valid,
-    input smie_list_t    [         1:0]           optable_arb_append_list,
-    input logic          [         3:0]           cpl_valid_c1_q,
-    input logic          [         3:0][OP_W-1:0] cpl_op_c1_q,
-    input logic          [NUM_SRCS-1:0]           src_optable_req_valid,
-    input logic          [NUM_SRCS-1:0]           optable_src_req_ready
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic          [  NUM_OPS-1:0]               entry_valid_q,
+    input logic          [  NUM_OPS-1:0]               entry_hazard_wait_q,
+    input logic          [  NUM_OPS-1:0]               entry_id_wait_q,
+    input logic          [  NUM_OPS-1:0]               entry_id_append_q,
+    input logic          [  NUM_OPS-1:0]               entry_pending_q,
+    input logic          [  NUM_OPS-1:0]               entry_pending_set,
+    input logic          [  NUM_OPS-1:0]               entry_queued_q,
+    input logic          [  NUM_OPS-1:0]               entry_granted_q,
+    input logic          [  NUM_OPS-1:0]               entry_line_tail_q,
+    input logic          [  NUM_OPS-1:0]               entry_id_tail_q,
+    input smie_list_t                                  entry_list_q                [NUM_OPS],
+    input logic                                        alloc_valid_q,
+    input logic          [     OP_W-1:0]               alloc_op_q,
+    input logic                                        merge_valid_m1_q,
+    input logic          [     OP_W-1:0]               merge_op_m1_q,
+    input smie_op_kind_e                               merge_kind_m1_q,
+    input logic                                        merge_hazard_wait_m1,
+    input logic          [     OP_W-1:0]               merge_hazard_pred_m1_q,
+    input smie_op_kind_e [  NUM_OPS-1:0]               entry_kind_q,
+    input logic                                        pick_valid_g0,
+    input logic          [     OP_W-1:0]               pick_op_g0,
+    input smie_list_t                                  arb_optable_pick_list,
+    input logic                                        wake_valid_w1_q,
+    input logic          [     OP_W-1:0]               wake_op_w1_q,
+    input logic                                        wake_valid_w2_q,
+    input logic          [     OP_W-1:0]               wake_op_w2_q,
+    input smie_list_t                                  wake_list_w2_q,
+    input logic                                        wake_fast_valid_w0,
+    input logic          [     OP_W-1:0]               wake_fast_op_w0,
+    input logic                                        grant_valid_g1_q,
+    input logic          [     OP_W-1:0]               grant_op_g1_q,
+    input logic          [          1:0]               optable_arb_append_valid,
+    input smie_list_t    [          1:0]               optable_arb_append_list,
+    input logic          [          3:0]               cpl_valid_c1_q,
+    input logic          [          3:0][    OP_W-1:0] cpl_op_c1_q,
+    input logic          [ NUM_SRCS-1:0]               src_optable_req_valid,
+    input smie_req_t     [ NUM_SRCS-1:0]               src_optable_req,
+    input logic          [ NUM_SRCS-1:0]               optable_src_req_ready,
+    input logic                                        optable_tweak_grant_valid,
+    input smie_ctx_t                                   optable_tweak_grant,
+    input logic                                        optable_refuse_valid,
+    input smie_ctx_t                                   optable_refuse,
+    input logic          [NUM_SLOTS-1:0][DOMAIN_W-1:0] keystore_optable_slot_domain,
+    input logic          [NUM_SLOTS-1:0][   GEN_W-1:0] keystore_optable_slot_gen
 );
 
   logic [NUM_OPS-1:0] parked;
@@ -294,6 +301,176 @@ module smie_optable_chk
   a_tail_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((entry_line_tail_q | entry_id_tail_q) & ~entry_valid_q) == '0);
+
+  // Record of every merged operation by entry, in merge order. An operation is live from the
+  // cycle its arrival is taken to its completion in c1 and answered from its grant or refusal.
+  localparam int unsigned ORDER_W = 32;
+  localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
+
+  logic                                        take_valid;
+  smie_req_t                                   take_req;
+  logic                                        answer_valid;
+  smie_ctx_t                                   answer;
+  logic          [  NUM_OPS-1:0]               op_live_q;
+  logic          [  NUM_OPS-1:0]               op_answered_q;
+  logic          [  ORDER_W-1:0]               op_order_q       [NUM_OPS];
+  logic          [   LINE_W-1:0]               op_line_q        [NUM_OPS];
+  logic          [ ID_KEY_W-1:0]               op_key_q         [NUM_OPS];
+  logic          [  NUM_OPS-1:0]               op_keyed_q;
+  logic          [    SRC_W-1:0]               op_src_q         [NUM_OPS];
+  logic          [    TRK_W-1:0]               op_trk_q         [NUM_OPS];
+  logic          [   SLOT_W-1:0]               op_slot_q        [NUM_OPS];
+  smie_op_kind_e                               op_kind_q        [NUM_OPS];
+  logic          [  ORDER_W-1:0]               merge_order_q;
+  logic          [NUM_SLOTS-1:0][DOMAIN_W-1:0] slot_domain_q;
+  logic          [NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen_q;
+  logic          [  NUM_OPS-1:0]               cpl_done_c1;
+  logic                                        answer_fields_ok;
+  logic                                        line_older_live;
+  logic                                        id_older_open;
+
+  always_comb begin
+    take_req = '0;
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      take_req |= (src_optable_req_valid[s] && optable_src_req_ready[s]) ? src_optable_req[s] : '0;
+    end
+    cpl_done_c1 = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (cpl_valid_c1_q[k]) begin
+        cpl_done_c1[cpl_op_c1_q[k]] = 1'b1;
+      end
+    end
+  end
+
+  assign take_valid   = |(src_optable_req_valid & optable_src_req_ready);
+  assign answer_valid = optable_tweak_grant_valid || optable_refuse_valid;
+  assign answer       = optable_tweak_grant_valid ? optable_tweak_grant : optable_refuse;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_live_q     <= '0;
+      op_answered_q <= '0;
+      merge_order_q <= '0;
+    end else begin
+      op_live_q <= op_live_q & ~cpl_done_c1;
+      if (answer_valid) begin
+        op_answered_q[answer.op] <= 1'b1;
+      end
+      if (take_valid) begin
+        op_live_q[alloc_op_q]     <= 1'b1;
+        op_answered_q[alloc_op_q] <= 1'b0;
+        merge_order_q             <= merge_order_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_domain_q <= keystore_optable_slot_domain;
+    slot_gen_q    <= keystore_optable_slot_gen;
+    if (take_valid) begin
+      op_order_q[alloc_op_q] <= merge_order_q;
+      op_line_q[alloc_op_q] <= take_req.line;
+      op_key_q[alloc_op_q] <= {take_req.src, take_req.kind == OP_READ, take_req.axi_id};
+      op_keyed_q[alloc_op_q] <= (take_req.src != SRC_W'(SRC_MAINT)) &&
+          (take_req.kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+      op_src_q[alloc_op_q] <= take_req.src;
+      op_trk_q[alloc_op_q] <= take_req.trk;
+      op_slot_q[alloc_op_q] <= take_req.slot;
+      op_kind_q[alloc_op_q] <= take_req.kind;
+    end
+  end
+
+  // older operations that still hold the answered one back, compared modulo 2^32
+  always_comb begin
+    line_older_live = 1'b0;
+    id_older_open   = 1'b0;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      logic [ORDER_W-1:0] distance;
+      logic               older;
+      distance = op_order_q[i] - op_order_q[answer.op];
+      older = op_live_q[i] && distance[ORDER_W-1];
+      line_older_live |= older && (op_line_q[i] == op_line_q[answer.op]);
+      id_older_open |= older && !op_answered_q[i] && op_keyed_q[i] && op_keyed_q[answer.op] &&
+          (op_key_q[i] == op_key_q[answer.op]);
+    end
+  end
+
+  assign answer_fields_ok = (answer.line == op_line_q[answer.op]) &&
+      (answer.src == op_src_q[answer.op]) && (answer.trk == op_trk_q[answer.op]) &&
+      (answer.slot == op_slot_q[answer.op]) && (answer.kind == op_kind_q[answer.op]) &&
+      (answer.domain == slot_domain_q[answer.slot]) && (answer.gen == slot_gen_q[answer.slot]);
+
+  a_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_valid |-> !(optable_tweak_grant_valid && optable_refuse_valid) &&
+        op_live_q[answer.op] && !op_answered_q[answer.op] && answer_fields_ok);
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !op_live_q[alloc_op_q]);
+
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !line_older_live);
+
+  a_id_order :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !id_older_open);
+
+  // A queued entry is picked before NUM_OPS picks of its list have passed it, and answered two
+  // cycles after its pick, so it is answered within NUM_OPS + 2 cycles of its append while its
+  // list is picked in every cycle.
+  logic [NUM_OPS-1:0][  OP_W:0] list_passed_q;
+  logic                         list_over;
+  logic [        1:0]           pick_pipe_valid_q;
+  logic [        1:0][OP_W-1:0] pick_pipe_op_q;
+
+  always_comb begin
+    list_over = 1'b0;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      list_over |= list_passed_q[i] >= (OP_W + 1)'(NUM_OPS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_passed_q     <= '0;
+      pick_pipe_valid_q <= '0;
+      pick_pipe_op_q    <= '0;
+    end else begin
+      for (int i = 0; i < NUM_OPS; i++) begin
+        if (!entry_queued_q[i]) begin
+          list_passed_q[i] <= '0;
+        end else if (pick_valid_g0 && (pick_op_g0 != OP_W'(i)) &&
+                     (entry_list_q[i] == arb_optable_pick_list)) begin
+          list_passed_q[i] <= list_passed_q[i] + 1'b1;
+        end
+      end
+      pick_pipe_valid_q <= {pick_pipe_valid_q[0], pick_valid_g0};
+      pick_pipe_op_q    <= {pick_pipe_op_q[0], pick_op_g0};
+    end
+  end
+
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_over);
+
+  a_answer_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_valid == pick_pipe_valid_q[1] &&
+        (!answer_valid || (answer.op == pick_pipe_op_q[1])));
+
+  // An entry freed in c1 is found by the free search in the next cycle and offered to the
+  // arrivals in the cycle after, so a full table takes a waiting arrival two cycles after c1.
+  logic [1:0] full_freed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_freed_q <= '0;
+    end else begin
+      full_freed_q <= {full_freed_q[0], !alloc_valid_q && (cpl_valid_c1_q != '0)};
+    end
+  end
+
+  a_full_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    full_freed_q[1] && (src_optable_req_valid != '0) |-> alloc_valid_q && take_valid);
 
   // arrivals that wait behind an operation of their line
   smie_op_kind_e wait_kind;
