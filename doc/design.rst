@@ -254,6 +254,15 @@ needed for safety as well as progress, because the registered live query can
 miss an entry still in the merge stages when a release frees its slot. The
 models behind these rules are described in ``doc/ordering.rst``.
 
+The free entry for the next arrival is found one cycle ahead of its use and
+held in ``alloc_op_q``. An arrival is taken only in a cycle in which an entry is
+held, so a full table stops the merge. A completion frees its entry at the end
+of its c1 cycle, which is the cycle after the completion input, or for a
+refusal the cycle after g1. The search sees the entry free in the next cycle
+and holds it at the end of that cycle, so the first cycle in which the freed
+entry can take an arrival is c1 + 2. When no entry was held in c1, because the
+table was full, the oldest waiting arrival is taken in c1 + 2.
+
 =============================  ================================================
 Completion event               Operations completed
 =============================  ================================================
@@ -1038,6 +1047,54 @@ Without the search there is no ``smie_search`` and no search key copy. Without
 the scrubber there is no ``smie_scrub``. The effect at the registers is given in
 ``doc/interface.rst``. CI lints and tests the default build and the minimal
 build with both set to 0.
+
+Sizes
+-----
+
+The sizes of the op table and the arbiter are constants of ``smie_pkg``, each
+set from a macro whose default is the size of the shipped design. Every width
+and count that follows from them is derived in the packages, so a build with
+the defaults is the design described here. Other values serve unit builds of
+the op table and the arbiter only (the formal proof of the op table and a
+layout trial at reduced size). The other units are written for the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 40 30
+
+   * - Macro
+     - Default
+     - Constants
+     - Rule
+   * - ``SMIE_NUM_PORTS``
+     - 4
+     - ``NUM_PORTS``, ``PORT_W``, ``NUM_SRCS`` = ``NUM_PORTS`` + 1,
+       ``SRC_W``, ``SRC_MAINT`` = ``NUM_PORTS``
+     - At least 1
+   * - ``SMIE_ADDR_W``
+     - 40
+     - ``ADDR_W``, ``LINE_W`` = ``ADDR_W`` - 6
+     - More than 6
+   * - ``SMIE_NUM_SLOTS``
+     - 64
+     - ``NUM_SLOTS``, ``SLOT_W``, ``NUM_GROUPS`` = ``NUM_SLOTS`` / 8
+     - Power of two, at least 16 for the arbiter
+   * - ``SMIE_NUM_OPS``
+     - 256
+     - ``NUM_OPS``, ``OP_W``, ``LIST_COUNT_W`` = ``OP_W`` + 1
+     - Power of two
+
+The list table follows from the sources and slots: ``CLASS_LISTS`` =
+``NUM_SRCS`` x ``NUM_SLOTS`` lists per class, ``NUM_LISTS`` = 3 x
+``CLASS_LISTS`` + ``NUM_SLOTS`` + 1 and ``LIST_INDEX_W`` =
+``$clog2(NUM_LISTS)`` (320, 1,025 and 11 by default). A list index places
+{source, slot} after the class base, which is why the slot count must be a
+power of two. An arbiter group holds eight slots. A table with fewer than eight
+slots is one group, which only a build without the arbiter can use.
+``smie_optable`` and ``smie_arb`` stop elaboration with an error when their
+rules are not met. A reduced build is selected with the defines alone, for
+example ``-DSMIE_NUM_OPS=64 -DSMIE_NUM_SLOTS=16`` for slang or Verilator and
+``VERILOG_DEFINES`` in the layout flow.
 
 Progress
 --------
