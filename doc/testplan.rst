@@ -642,6 +642,23 @@ the first cycle and may be asserted again in any later cycle.
      - Unbounded
      - ``smie_maint_chk``: ``a_taken_forwarded``, ``a_forwarded_once``,
        ``a_round_robin``
+   * - ``smie_optable``
+     - ``smie_optable`` with its merge, wake stages and lists, 4 entries,
+       2 slots, one port and the maintenance source, 2 line bits (15 lists)
+     - (a) An operation is answered only after every older operation of its
+       line has completed. (b) An operation is answered only after every older
+       operation of its port, channel and ID has been answered. (c) An arrival
+       takes a free entry, and every answer names a live operation that has not
+       been answered, with its own line, source, tracker, slot and kind and the
+       domain and generation of its slot. (d) An operation in its ready list is
+       answered within ``NUM_OPS`` + 2 cycles of its append while its list is
+       picked in every cycle in which it holds an entry. A full table takes a
+       waiting arrival two cycles after an entry frees in c1
+     - smtbmc bitwuzla
+     - Unbounded
+     - ``smie_optable_chk``: ``a_line_order``, ``a_id_order``,
+       ``a_answer_once``, ``a_take_free``, ``a_list_bound``,
+       ``a_answer_after_pick``, ``a_full_merge``
 
 The restrictions on the inputs are asserted in simulation by
 ``a_append_not_queued``, ``a_lanes_differ`` and ``a_pick_queued`` (lists),
@@ -650,17 +667,51 @@ The restrictions on the inputs are asserted in simulation by
 ``a_keyuse_ends_begun`` (key use), ``a_pick_nonempty`` (arbiter group) and
 ``a_client_stable`` (maintenance source).
 
-The op table as a whole is not proved, because its sizes are package constants
-shared with the arbiter. Its ready lists and wake stages are proved at reduced
-sizes through the ``LISTS`` and ``ENTRIES`` parameters of
-``smie_optable_lists`` and ``smie_optable_wake``, whose defaults are the full
-sizes. Same-line order across the hazard links rests on the models of
-``doc/ordering.rst`` and on simulation.
+The ready lists and wake stages are proved at reduced sizes through the
+``LISTS`` and ``ENTRIES`` parameters of ``smie_optable_lists`` and
+``smie_optable_wake``, whose defaults are the full sizes. The op table as a
+whole is proved at the sizes set by the defines in its sby file (see the sizes
+in ``doc/design.rst``). At 8 entries the induction step ran for more than ten
+minutes without an answer, so the proof is sized at 4. Its harness keeps a record of every operation from the
+cycle its arrival is taken: its fields, the live operations merged before it,
+its list and place in the list, and whether it has been answered. An operation
+is live until its completion input, or until its refusal output. The inputs
+follow the rules of the units around the op table:
 
-All eight proofs pass with SymbiYosys 0.68 and Yosys 0.69. With three running
-side by side on a shared machine the target takes about a minute, and the
-longest proof (``smie_faultq``) about 45 seconds. Each sby file stops its proof
-after 300 seconds.
+* A port sends OP_READ, OP_WRITE and OP_PWRITE, the maintenance source the
+  other kinds, each with its own source number.
+* The arbiter picks only a list with an entry appended and not yet picked
+  (``a_pick_queued``), names a list the way the op table does, and picks the
+  refusal list as a refusal.
+* Each normal grant completes once, on one completion input, in a cycle after
+  its grant output (``a_cpl_live``, ``a_cpl_distinct``).
+* For (d) only, the list of the followed operation is picked in every cycle
+  in which it holds an entry. In simulation the same bound is checked without
+  this rule, as at most ``NUM_OPS`` - 1 picks of the list passing a queued
+  entry (``a_list_bound``) and an answer two cycles after the pick
+  (``a_answer_after_pick``).
+
+Arrival times, slot state, the release query and the completion timing are
+free. The stale write-back ports are tied off, because the op table only
+passes them to the arbiter. The property alone is not inductive, so the harness
+also asserts an invariant that ties the state of the op table to the record:
+each live entry is parked, pending, waking, queued or granted, with its fields,
+list and links as the record gives them, a hazard wait exactly while an older
+operation of its line is in the table and an ID wait exactly while an older
+operation of its key has not yet released it. This invariant is also the
+argument that no operation is lost. An operation waits only behind an older
+live one, so the oldest live operation is always pending, waking, queued or
+granted. A pending entry is passed by at most ``NUM_OPS`` round-robin takes
+(``smie_optable_wake``), and w0 takes a same-list ID successor ahead of the
+round robin only while a chain of such successors lasts. A queued entry is
+answered under (d), and a granted one is answered two cycles after its pick
+and completes when its completion comes.
+
+All nine proofs pass with SymbiYosys 0.68 and Yosys 0.69. ``make formal
+JOBS=2`` took about four minutes on a heavily loaded shared machine, with
+``smie_optable`` the longest proof at 150 seconds and ``smie_arb_group`` next at
+43 seconds. Each sby file stops its proof after 300 seconds, ``smie_optable``
+after 540.
 
 Coverage
 --------
