@@ -223,6 +223,17 @@ model.
      - Minimal build: ``CONFIG.HAS_SEARCH`` is 0, and a ``correct`` completes
        with UNSUPPORTED and reads no memory. Its page then reads UNSUPPORTED,
        and the other pages keep the reset value (IDLE)
+   * - ``top_search_wback_isolation``
+     - Release of a slot while its job's write-back waits behind a backlog of
+       port arrivals, then a job of the slot's new owner (see below)
+   * - ``top_search_release_wait``
+     - A ``slot_release`` ends a job of domain 1 while its raw read is held in
+       memory, and the job reads STALE within 200 cycles while the release is
+       still in progress. A job of the domain on another slot then starts while
+       domain 3 writes the held line and three ports read other lines. Its raw
+       read must reach the memory within ``raw_read_bound`` (400) cycles of its
+       CMD write, because the domain has no earlier job that ended before its
+       raw read was answered, and the job ends FIXED
 
 The stale tests make the outcome certain rather than leaving it to the rule
 that a write during RUNNING may fall on either side of the write-back. The write
@@ -233,6 +244,35 @@ long before the search can end, so ahead of the write-back in the line's order.
 key load comes before the raw line has even returned, with the 513 candidates of
 limit 1 still ahead. The keys of ``top_search_stale_key`` are staged before the
 job, so that the load takes a single CMD write.
+
+Write-back of a released job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A result must not depend on another domain's job, and a job ended by a release
+must leave nothing on the page of the slot's next owner.
+``top_search_wback_isolation`` checks this at eleven release times. At each
+point slot S of domain 1 gets a job of limit 0 on an intact line LA, which
+accepts the weight-0 candidate at once and requests its write-back. A read of LA
+by a slot of domain 3 arrives after the raw read's downstream AR, so it is
+ordered between the raw read and the write-back, and the memory model holds its
+R for 20,000 cycles or until the test lets it go. Sixty cycles after the raw
+read's R every port issues 32 reads to other lines, which the op table merges
+at one arrival per cycle, so the write-back waits behind them. The host writes
+``slot_release`` of S at 0 to 200 cycles after the raw read's R, in steps of 20.
+S is then bound to domain 2 with a new key, port 2 writes a line LB of S, the
+memory model flips one data bit of it as it lands, and domain 2 runs ``correct``
+of LB at limit 1.
+
+At every point the job of domain 2 must end FIXED with the flipped bit and
+rewrite LB with its tag under the new key, and LB then reads OKAY with the
+written data. Once the held read is answered, the job of domain 1 must end
+STALE with no write of LA, each page must read its own result, and the fault
+queues must hold only the READ record of the domain 3 read. The test prints for
+each point the release's CMD and completion cycles after the raw read's R,
+whether the release had to wait for the held read, and both results. A release
+written before the write-back is requested ends the job at once, and one written
+after the write-back has merged waits for the held read. The points between
+those cover a write-back that merges while S is closing or free.
 
 Forced acceptance
 ~~~~~~~~~~~~~~~~~

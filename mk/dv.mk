@@ -26,13 +26,14 @@ DV_TESTS := model_vectors:1 \
   top_search_eight_domains:90 top_search_cmd_status:91 top_search_ambiguous:92 \
   top_search_stale_key:93 top_search_stale_release:94 top_search_not_stale:95 top_search_reset:96 \
   top_soak:130 top_soak_reset:132 top_dn_exact:134 top_burst_wire:136 top_wlast_free:143 \
-  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142
+  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142 \
+  top_search_wback_isolation:150 top_release_maint_pending:151 top_search_release_wait:152
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
   top_key_reload:65 top_reset_mid:66 top_first_cycle:67 \
   top_maint_cmds:121 top_init_range:122 top_scrub_regs:123 top_search_unsupported:124 \
-  top_soak:131 top_soak_reset:133 top_dn_exact:135 top_burst_wire:137
+  top_soak:131 top_soak_reset:133 top_dn_exact:135 top_burst_wire:137 top_release_maint_pending:153
 
 .PHONY: tb-build test-top
 

@@ -45,6 +45,11 @@ class smie_ddr_model;
   int                            wr_error_lines  [smie_line_addr_t];
   smie_ddr_flip                  land_flips      [smie_line_addr_t] [$];
 
+  // one-shot hold of the R of a chosen read of a line, after hold_skip reads of it pass
+  int                            hold_skip       [smie_line_addr_t];
+  int                            hold_cycles     [smie_line_addr_t];
+  smie_ddr_op                    held            [               $];
+
   smie_ddr_op                    reads           [               $];
   smie_ddr_op                    aws             [               $];
   bit                    [511:0] wdata_q         [               $];
@@ -126,6 +131,26 @@ class smie_ddr_model;
     b_cur = null;
     rd_inflight = 0;
     wr_inflight = 0;
+    hold_skip.delete();
+    hold_cycles.delete();
+    held.delete();
+  endfunction
+
+  function void hold_read(smie_line_addr_t line, int cycles, int skip = 0);
+    hold_cycles[line] = cycles;
+    hold_skip[line] = skip;
+  endfunction
+
+  // held reads are answered from now on, in any order with the others
+  function void release_held();
+    foreach (held[i]) if (held[i].done_cycle < 0 && held[i].due > ctl.cycle) held[i].due = ctl.cycle;
+    held.delete();
+  endfunction
+
+  function int held_open();
+    int count = 0;
+    foreach (held[i]) if (held[i].done_cycle < 0) count++;
+    return count;
   endfunction
 
   function int pick(ref smie_ddr_op q[$]);
@@ -165,6 +190,16 @@ class smie_ddr_model;
         op.line = vif.araddr[39:6];
         op.due  = delay(read_latency);
         op.start_cycle = ctl.cycle;
+        if (hold_cycles.exists(op.line)) begin
+          if (hold_skip[op.line] > 0) begin
+            hold_skip[op.line]--;
+          end else begin
+            op.due = ctl.cycle + longint'(hold_cycles[op.line]);
+            held.push_back(op);
+            hold_cycles.delete(op.line);
+            hold_skip.delete(op.line);
+          end
+        end
         if (trace) rd_trace.push_back(op);
         if (vif.arlen != 0 || vif.arsize != 3'd6 || vif.araddr[5:0] != 0)
           error($sformatf("read len %0d size %0d addr %0h", vif.arlen, vif.arsize, vif.araddr));

@@ -328,6 +328,18 @@ class smie_tests;
         smie_id_spacing_test t = new(name);
         return t;
       end
+      "top_search_wback_isolation": begin
+        smie_search_wback_isolation_test t = new(name);
+        return t;
+      end
+      "top_search_release_wait": begin
+        smie_search_release_wait_test t = new(name);
+        return t;
+      end
+      "top_release_maint_pending": begin
+        smie_release_maint_pending_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
