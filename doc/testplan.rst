@@ -439,6 +439,11 @@ domains are then popped and compared with the model.
        in the first ready cycle, ``CMD_STATUS`` and the scrub registers hold
        their reset values, no init line is written and no region is scrubbed,
        also after ENABLE is set again
+   * - ``top_release_maint_pending``
+     - ``slot_release`` of a slot of domain 1 while one of its maintenance
+       requests waits behind a backlog of port arrivals, with the slot bound
+       to domain 2 and given a new key at once (see below). Default and
+       minimal builds
 
 Every job that completes with OK is checked at the downstream port: exactly one
 zero line is written to each line of the range, in ascending order, and every
@@ -479,6 +484,32 @@ The regions of the slow-memory phases of ``top_scrub_order`` are long enough
 that no line is read again while its previous read is still in flight. A scrub
 read waits behind its line like any read, and a short region would reorder the
 reads at the downstream port.
+
+Maintenance requests at a release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A release cancels the slot's init job, scrub region and correction job, and
+nothing of the old owner may then be written, read or recorded under the
+slot's next owner. ``top_release_maint_pending`` runs three kinds of point, the
+last two only in the default build:
+
+* an ``init_range`` of 64 lines, whose lines were first filled with data
+  tagged under a slot of another domain,
+* a scrub region of 16 lines of the slot at an interval of 8 cycles,
+* a ``correct`` of limit 1 of one line of the slot with a flipped data bit.
+
+At each point every port offers 160 reads and 64 full writes to other lines
+with a memory latency of 10 cycles, which keeps a backlog of arrivals at the op
+table so that each maintenance request of the slot waits there. The host writes
+``slot_release`` at 60 to 240 cycles after the backlog starts, in steps of 20,
+then ``slot_bind`` of the slot to domain 2 and domain 2 its ``key_load``, each
+staged beforehand so that it takes one CMD write. Once everything has drained,
+no line of the job may have been written or read after the cycle in which the
+release was seen complete, no line may hold a zero line tagged under the new
+key, ``init_range`` must have ended with NOT_BOUND or OK, the correction job
+must read STALE, and the page of domain 2 must hold no record and, in the
+default build, read IDLE in ``CORRECT_RESULT``. Every line of the job is then read on the slot under the
+new key, and no read may return OKAY.
 
 Initializer rate
 ~~~~~~~~~~~~~~~~

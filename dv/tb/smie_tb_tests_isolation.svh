@@ -296,19 +296,28 @@ class smie_search_release_wait_test extends smie_isolation_test;
 endclass
 
 class smie_release_maint_pending_test extends smie_maint_test;
+  typedef enum int {
+    PENDING_INIT,
+    PENDING_SCRUB,
+    PENDING_RAW
+  } pending_e;
+
   int owner_a      = 1;
   int owner_b      = 2;
   int filler_dom   = 5;
   int traffic_dom  = 4;
   int filler_slot  = 29;
   int first_slot   = 30;
-  int range_lines  = 256;
+  int range_lines  = 64;
   int scrub_lines  = 16;
-  int first_offset = 40;
+  int first_offset = 60;
   int last_offset  = 240;
   int step         = 20;
   int burst_reads  = 160;
+  int burst_writes = 64;
+  int latency      = 10;
   int failed_points;
+  int points;
 
   function new(string name);
     super.new(name);
@@ -324,14 +333,18 @@ class smie_release_maint_pending_test extends smie_maint_test;
     void'($value$plusargs("OFFSET_LAST=%d", last_offset));
     void'($value$plusargs("OFFSET_STEP=%d", step));
     void'($value$plusargs("BURST_READS=%d", burst_reads));
-    void'($value$plusargs("RANGE_LINES=%d", range_lines));
+    void'($value$plusargs("BURST_WRITES=%d", burst_writes));
+    void'($value$plusargs("LATENCY=%d", latency));
   endfunction
 
-  // reads on every port, back to back on all IDs, to lines of the traffic slots
-  function void burst(int reads);
-    for (int p = 0; p < 4; p++)
-      for (int i = 0; i < reads; i++)
+  // every port offers reads on all IDs and full writes to lines of its traffic slot
+  function void burst();
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 0; i < burst_reads; i++)
         void'(env.read(p, traffic_slot(p), wide_line(traffic_slot(p)), i % 32));
+      for (int i = 0; i < burst_writes; i++)
+        void'(env.write(p, traffic_slot(p), wide_line(traffic_slot(p)), i % 16));
+    end
   endfunction
 
   // a command whose arguments are already in place, started by its CMD write alone
@@ -342,44 +355,32 @@ class smie_release_maint_pending_test extends smie_maint_test;
     if (status != int'(STATUS_OK)) env.error($sformatf("%s status %0d", what, status));
   endtask
 
-  function smie_ddr_op last_write(smie_line_addr_t line, longint after);
-    smie_ddr_op found;
-    foreach (env.ddr.wr_trace[i])
-      if (env.ddr.wr_trace[i].line == line && env.ddr.wr_trace[i].start_cycle > after)
-        found = env.ddr.wr_trace[i];
-    return found;
-  endfunction
-
-  task run_point(int index, int offset);
-    int slot = first_slot + index % 20;
-    string label = $sformatf("offset %0d", offset);
+  task run_point(pending_e kind, int offset);
+    int slot = first_slot + points % 20;
+    string label = $sformatf("%s, offset %0d", kind.name(), offset);
     int errors_before = env.total_errors();
     smie_line_addr_t base = region(slot, 0);
-    smie_line_addr_t scrub_base = region(slot, 4096);
-    smie_line_addr_t raw_line = region(slot, 8192);
     smie_blk_t a1 = random_key(), a2 = random_key(), b1 = random_key(), b2 = random_key();
     longint burst_start, done, released, bound, loaded, init_written;
-    int init_status_seen;
-    int late_init = 0, late_scrub = 0, late_raw = 0, old_key = 0, new_key = 0, kept = 0;
+    int init_status_seen = -1;
+    int late = 0, old_key = 0, new_key = 0, kept = 0;
+    int lines = kind == PENDING_SCRUB ? scrub_lines : kind == PENDING_RAW ? 1 : range_lines;
     bit [31:0] value;
     smie_axi_item items[$];
 
-    // slot S of A, a range filled under another key, scrub lines and a line to correct
+    // slot S of A. Init lines go to lines filled under another slot's key, the scrub region and
+    // the line to correct hold lines of S, with one flipped data bit in the latter
     env.bind_slot(slot, owner_a);
     env.load_key(slot, a1, a2);
-    for (int i = 0; i < range_lines; i++) env.preload(filler_slot, base + 34'(i), smie_rand512());
-    if (env.has_scrub) begin
-      for (int i = 0; i < scrub_lines; i++)
-        env.preload(slot, scrub_base + 34'(i), smie_rand512());
-      scrub_region(owner_a, slot, scrub_base, scrub_lines, done);
+    for (int i = 0; i < lines; i++)
+      env.preload(kind == PENDING_INIT ? filler_slot : slot, base + 34'(i), smie_rand512());
+    if (kind == PENDING_RAW) env.flip(base, '{77}, '{});
+    if (kind == PENDING_SCRUB) begin
+      scrub_region(owner_a, slot, base, lines, done);
       scrub_enable(1'b1, 8);
     end
-    if (env.has_search) begin
-      env.preload(slot, raw_line, smie_rand512());
-      env.flip(raw_line, '{77}, '{});
-    end
 
-    // the host's bind and B's key load staged, so that each takes one CMD write
+    // the host's bind and B's key load are staged, so that each takes one CMD write
     env.apb.write(0, REG_ARG_SLOT, 32'(slot));
     env.apb.write(0, REG_ARG_DOMAIN, 32'(owner_b));
     env.apb.write(0, REG_ARG_WEIGHT, 32'd4);
@@ -390,21 +391,30 @@ class smie_release_maint_pending_test extends smie_maint_test;
       env.apb.write(owner_b, REG_KEY2_0 + 12'(4 * w), b2[32*w+:32]);
     end
     env.apb.write(owner_b, REG_ARG_SLOT, 32'(slot));
-
-    // A's correct and init job start behind a backlog of port arrivals
-    burst_start = env.ctl.cycle;
-    burst(burst_reads);
-    env.cycles(8);
-    if (env.has_search) begin
-      int status, result;
-      env.apb.correct(owner_a, slot, {raw_line, 6'b0}, 1, status, result);
-      if (status != int'(STATUS_OK)) env.error($sformatf("%s: correct status %0d", label, status));
+    if (kind == PENDING_INIT)
+      env.apb.set_range_args(owner_a, slot, {base, 6'b0}, 32'(range_lines));
+    if (kind == PENDING_RAW) begin
+      env.apb.write(owner_a, REG_ARG_SLOT, 32'(slot));
+      env.apb.write(owner_a, REG_ARG_BASE_LO, 32'({base, 6'b0}));
+      env.apb.write(owner_a, REG_ARG_BASE_HI, 32'(base >> 26));
+      env.apb.write(owner_a, REG_ARG_MAX_WEIGHT, 32'd1);
     end
-    env.apb.set_range_args(owner_a, slot, {base, 6'b0}, 32'(range_lines));
-    env.apb.write(owner_a, REG_CMD, 32'(CMD_INIT_RANGE));
-    init_written = env.apb.done_cycle;
 
-    // release, bind to B and B's key, as fast as the register port allows
+    // A's request of S queues behind a backlog of port arrivals
+    env.ddr.read_latency = latency;
+    env.ddr.write_latency = latency;
+    burst_start = env.ctl.cycle;
+    burst();
+    env.cycles(8);
+    if (kind == PENDING_INIT) begin
+      env.apb.write(owner_a, REG_CMD, 32'(CMD_INIT_RANGE));
+      init_written = env.apb.done_cycle;
+    end
+    if (kind == PENDING_RAW) begin
+      command_only(owner_a, int'(CMD_CORRECT), "correct", done);
+    end
+
+    // release, bind to B and B's key load, each as soon as the last one completes
     wait_cycle(burst_start + longint'(offset) - 2);
     command_only(0, int'(CMD_SLOT_RELEASE), "slot_release", released);
     env.model.release_slot(slot);
@@ -412,92 +422,92 @@ class smie_release_maint_pending_test extends smie_maint_test;
     env.model.bind_slot(slot, owner_b, 4, 24, 12);
     command_only(owner_b, int'(CMD_KEY_LOAD), "key_load", loaded);
     env.model.load_key(slot, b1, b2);
-    do env.apb.read(owner_a, REG_CMD_STATUS, value);
-    while ((value & CMD_STATUS_BUSY_MASK) != 0 && env.ctl.cycle - init_written < 100000);
-    init_status_seen = int'(value & CMD_STATUS_CODE_MASK);
-    if (init_status_seen != int'(STATUS_NOT_BOUND) && init_status_seen != int'(STATUS_OK))
-      env.error($sformatf("%s: init_range status %0d", label, init_status_seen));
-    if (env.has_scrub) scrub_enable(1'b0);
+    if (kind == PENDING_INIT) begin
+      do env.apb.read(owner_a, REG_CMD_STATUS, value);
+      while ((value & CMD_STATUS_BUSY_MASK) != 0 && env.ctl.cycle - init_written < 100000);
+      init_status_seen = int'(value & CMD_STATUS_CODE_MASK);
+      if (init_status_seen != int'(STATUS_NOT_BOUND) && init_status_seen != int'(STATUS_OK))
+        env.error($sformatf("%s: init_range status %0d", label, init_status_seen));
+    end
+    if (kind == PENDING_SCRUB) scrub_enable(1'b0);
     env.wait_idle();
     env.cycles(200);
+    env.ddr.read_latency = 40;
+    env.ddr.write_latency = 40;
 
     // nothing of A's jobs reaches the memory after the release completed
     foreach (env.ddr.wr_trace[i])
-      if (env.ddr.wr_trace[i].start_cycle > released && in_range(env.ddr.wr_trace[i].line, base,
-                                                                 range_lines))
-        late_init++;
-    foreach (env.ddr.rd_trace[i]) begin
-      if (env.ddr.rd_trace[i].start_cycle <= released) continue;
-      if (in_range(env.ddr.rd_trace[i].line, scrub_base, scrub_lines)) late_scrub++;
-      if (env.ddr.rd_trace[i].line == raw_line) late_raw++;
-    end
-    if (late_init != 0)
-      env.error($sformatf("%s: %0d init lines written after the release completed", label,
-                          late_init));
-    if (late_scrub != 0)
-      env.error($sformatf("%s: %0d scrub reads after the release completed", label, late_scrub));
-    if (late_raw != 0)
-      env.error($sformatf("%s: the raw read of A's job made after the release completed", label));
+      if (env.ddr.wr_trace[i].start_cycle > released && in_range(env.ddr.wr_trace[i].line, base, lines))
+        late++;
+    foreach (env.ddr.rd_trace[i])
+      if (env.ddr.rd_trace[i].start_cycle > released && in_range(env.ddr.rd_trace[i].line, base, lines))
+        late++;
+    if (late != 0)
+      env.error($sformatf("%s: %0d accesses of A's lines after the release completed", label, late));
 
-    // each line holds its filler or a zero line under A's key, never a zero line under B's
-    for (int i = 0; i < range_lines; i++) begin
+    // each line holds what it held or a zero line under A's key, never a zero line under B's
+    for (int i = 0; i < lines; i++) begin
       smie_line_addr_t line = base + 34'(i);
       smie_mem_line_t seen = env.ddr.peek(line);
       if (seen == env.model.peek(line)) begin
         kept++;
       end else if (seen.data == '0 && seen.tag == tag_under(a1, a2, line, '0)) begin
         old_key++;
+      end else if (seen.data == '0 && seen.tag == tag_under(b1, b2, line, '0)) begin
+        new_key++;
       end else begin
-        if (seen.data == '0 && seen.tag == tag_under(b1, b2, line, '0)) new_key++;
-        else env.error($sformatf("%s: line %0h holds %h/%h", label, line, seen.data[63:0], seen.tag));
+        env.error($sformatf("%s: line %0h holds %h/%h", label, line, seen.data[63:0], seen.tag));
       end
       env.model.mem[line] = seen;
     end
     if (new_key != 0)
-      env.error($sformatf("%s: %0d lines of the range hold a zero line under B's key", label,
-                          new_key));
+      env.error($sformatf("%s: %0d lines hold a zero line under B's key", label, new_key));
 
     // B's page holds nothing of A's jobs
-    if (env.has_search) begin
+    if (kind == PENDING_RAW) begin
       env.apb.read(owner_a, REG_CORRECT_RESULT, value);
       if (value != 32'(CORRECT_STALE))
         env.error($sformatf("%s: A's job reads %h, expected STALE", label, value));
+    end
+    if (env.has_search) begin
       env.apb.read(owner_b, REG_CORRECT_RESULT, value);
       if (value != 32'(CORRECT_IDLE))
         env.error($sformatf("%s: B's page reads CORRECT_RESULT %h", label, value));
     end
     env.drain_faults();
 
-    // every line of the range read under B's key fails
-    for (int i = 0; i < range_lines; i++)
-      items.push_back(env.read(i % 4, slot, base + 34'(i), i % 8));
+    // every line read under B's key fails
+    for (int i = 0; i < lines; i++) items.push_back(env.read(i % 4, slot, base + 34'(i), i % 8));
     env.wait_idle();
     foreach (items[i])
-      if (items[i].resp == 2'b00 && items[i].rdata == '0)
-        env.error($sformatf("%s: line %0h reads OKAY zero under B's key", label, items[i].line()));
+      if (items[i].resp == 2'b00)
+        env.error($sformatf("%s: line %0h reads OKAY under B's key, data %h", label,
+                            items[i].line(), items[i].rdata[63:0]));
     finish();
     env.release_slot(slot, 0);
     env.sb.unfuzz_slot(slot);
     $display(
-        "top_release_maint_pending: %s: release done +%0d, bind +%0d, key +%0d, lines kept %0d, old key %0d, B's key %0d, init status %0d",
+        "top_release_maint_pending: %s: release done +%0d, bind +%0d, key +%0d, lines kept %0d, zero under A's key %0d, under B's key %0d",
         label, released - burst_start, bound - burst_start, loaded - burst_start, kept, old_key,
-        new_key, init_status_seen);
+        new_key);
     if (env.total_errors() != errors_before) failed_points++;
+    points++;
   endtask
 
   task run();
-    int points = 0;
+    pending_e kinds[$] = '{PENDING_INIT};
     read_knobs();
+    if (env.has_scrub) kinds.push_back(PENDING_SCRUB);
+    if (env.has_search) kinds.push_back(PENDING_RAW);
     env.ddr.trace = 1'b1;
     env.setup_slot(filler_slot, filler_dom);
     for (int p = 0; p < 4; p++) begin
       env.setup_slot(traffic_slot(p), traffic_dom, 4, 64, 16);
       back_wide(traffic_slot(p));
     end
-    for (int offset = first_offset; offset <= last_offset; offset += step) begin
-      run_point(points, offset);
-      points++;
-    end
+    foreach (kinds[k])
+      for (int offset = first_offset; offset <= last_offset; offset += step)
+        run_point(kinds[k], offset);
     $display("top_release_maint_pending: %0d of %0d sweep points failed", failed_points, points);
   endtask
 endclass
