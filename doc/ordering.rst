@@ -4,58 +4,96 @@ Same-line ordering protocol models
 The op table orders every operation on a line behind the operations that arrived before it on the same
 line. Reads, full writes, partial writes, correction raw reads and write-backs all take an entry and all
 wait for their hazard predecessor, the youngest live entry with the same line at merge. A partial write's
-own read takes no entry. Grants are further ordered by the per-source per-slot queues and by the same-ID
-rule, and the key store interleaves key loads and slot releases with the traffic. This protocol is
-checked with two Murphi models before the op table RTL is written. Both are explicit-state models, run
-with rumur, at the smallest sizes at which requests collide.
+own read takes no entry. Grants are further ordered by the ready lists and by the same-ID rule, and the
+key store interleaves key loads and slot releases with the traffic. This protocol is checked with two
+Murphi models. Both are explicit-state models, run with rumur, at the smallest sizes at which requests
+collide.
 
 ``make model`` runs ``model/run_models.sh``. The script installs the Debian package ``rumur`` when the
-command is missing, generates the verifier of every scenario, compiles it with ``cc -O2 -mcx16`` and runs
-it with a limit of five minutes. Any error, deadlock, liveness violation, time-out or output that the
-script cannot parse fails the target. The target is not part of CI.
+command is missing, generates the verifier of every run with three threads, compiles it with
+``cc -O2 -mcx16`` and runs it with a limit of five minutes. Any error, deadlock, liveness violation,
+time-out or output that the script cannot parse fails the target. The target is not part of CI. Further
+arguments of the script replace its list of runs, each written as ``model:scenario`` followed by
+``:CONSTANT=value`` for every constant set apart from the model's value, for example
+``model/run_models.sh build/model smie_messages:1:PICK_COUNT=false``. The rule-removal runs below are
+made this way.
 
 Message model
 -------------
 
 ``model/smie_messages.m`` treats every unit as an agent that exchanges messages. Each step of the model
-is one message or one decision: an arrival, a grant or refusal, the MAC tag of a write, a downstream R, a
-downstream B, an upstream answer, a step of a key-store command, a step of the correction job or a bit
-flip. Every handler checks that the operation is in a state that expects the message, and a message
-that is not expected is an error.
+is one message or one decision: an arrival, a wake, an arbiter pick, a grant or refusal, the MAC tag
+of a write, a downstream R, a downstream B, an upstream answer, a step of a key-store command or a step
+of a correction job. Every handler checks that the operation is in a state that expects the message,
+and a message that is not expected is an error.
 
 The model contains:
 
-* Two ports and a maintenance source. Port 0 issues two requests and port 1 one. Each request is a
-  read, a full write or a partial write, on any of two lines and two slots, with one AXI ID, so any two
-  requests of a port on the same channel are same-ID requests.
-* Merge in arrival order, the hazard link to the youngest live same-line entry, and the per-source
-  per-slot queues. A head is ready when its hazard predecessor has completed and no older same-source,
-  same-channel, same-ID request is ungranted.
-* Grants and refusals. A ready head whose slot is unbound, keyless, closing or whose refuse mark is
-  set is refused at once, and a refusal still waits for the head to be ready. A normal grant needs the
-  slot without hold, takes the slot generation and counts one key user.
+* Up to two ports and the maintenance source. Each request is a read, a full write or a partial write,
+  on any of two lines and two slots, with one AXI ID, so any two requests of a port on the same channel
+  are same-ID requests.
+* Merge in arrival order with the hazard link to the youngest live same-line entry and the ID link to
+  the youngest ungranted entry of the same source, channel and ID. An entry with a link is parked. A
+  same-list ID predecessor that is already queued sets no link, a parked one sets a link released at
+  its append, and a predecessor in another list sets a link released at its grant.
+* Wake. A parked entry whose links have cleared is appended to its list at any later step and in any
+  order, which stands for the pending bit and the wake stages.
+* The ready lists as FIFO lists: one per source, slot and class (read, write, partial), one write-back
+  list per slot and the refusal list, which takes every entry with the refuse mark.
+* The arbiter counts. A list can be picked while its queued entries outnumber its picks in flight, so
+  it can be picked again before the first pick has popped its entry. Scenario 1 allows two picks in
+  flight and the others one. A pick is a refusal when the list is the refusal list, its slot is not
+  usable, or it is a write-back list whose next write-back is stale. A normal pick needs a usable slot
+  without hold and counts one key user at once.
+* Grant. The oldest pick pops the head of its list. A refusal completes the entry, and a normal grant
+  takes the slot's generation and binding at that step, so a slot change between pick and grant is
+  explored.
 * The partial write's own read, which leaves its entry in place and goes downstream directly. A
   verified old line is merged and tagged as a write, a failed one is answered with SLVERR and nothing
   is written.
 * A downstream that answers outstanding reads and writes in any order. The memory keeps for each
-  line the merge number of its last writer, the slot and generation of its tag and a flip flag.
+  line the merge number of its last writer and the slot and generation of its tag.
 * Per-ID upstream answers, taken by the master in any order the ingress allows.
 * The key load (hold, wait for a key use count of zero, new generation) and the slot release (close,
-  wait for the key users, zeroize, wait until no unmarked entry of the slot is live, free). A read
-  stops using its key at its upstream R handshake, a write at its MAC tag, a partial write at its
-  merged tag or at its failed verify, and a raw read at its MAC output.
-* The correction job on slot 0: raw read, search (fixed or none, chosen freely), write-back, and the
-  stale watch described below.
+  wait for the key users, zeroize, wait until the release query reports no live entry, free). The
+  query counts every unmarked entry of the slot and the maintenance register of ``smie_maint``. A
+  read stops using its key at its upstream R handshake, a write at its MAC tag, a partial write at
+  its merged tag or at its failed verify, and a raw read at its MAC output.
+* Correction jobs on slot 0, one per domain as in ``smie_search_jobs``: raw read, search (fixed or
+  none, chosen freely), write-back, the stale watch and the flags of operations in flight. The search
+  loads one request at a time into its own request register, which feeds the maintenance register,
+  which feeds the merge. Each move takes a step of its own.
+* The stale mark of a job. It is set by a stale event while the job's watch runs and stays until the
+  watch ends, which is at the end of the job or, when its write-back is in flight, at the grant or
+  refusal of that write-back. By default the mark refuses only its own job's write-back.
 
-The model runs in three scenarios, chosen by the constant ``SCENARIO``.
+Four constants select a rule of the RTL as it stands or remove a rule of the design.
+
+======================  =======  ====================================================================
+Constant                Default  When changed
+======================  =======  ====================================================================
+``STALE_PER_SLOT``      false    A stale mark refuses every write-back of the job's slot, as
+                                 ``search_optable_wback_stale`` does in the RTL
+``LIVE_SEARCH_REG``     false    The release query also counts the search's own request register,
+                                 which the RTL does not
+``PICK_COUNT``          true     A list can be picked whenever it holds a queued entry
+``SAME_LIST_ID_WAIT``   true     A same-list ID successor is appended without waiting for its
+                                 predecessor
+======================  =======  ====================================================================
+
+The model runs in four scenarios, chosen by the constant ``SCENARIO``.
 
 =========  ==============================================================================
 Scenario   Content
 =========  ==============================================================================
-1          Both slots bound to different domains with keys, one key load of either slot
-2          Slot 0 bound, slot 1 free. Release of slot 0, bind to the other domain, key load
-3          One slot, one request per port, a correction job, one bit flip, and one key load
-           or one release of the slot
+1          Both slots bound to different domains with keys, port 0 issues two requests and
+           port 1 one, one key load of either slot
+2          Slot 0 bound, slot 1 free, two and one requests without partial writes. Release
+           of slot 0, bind to the other domain, key load
+3          One slot, one request per port, a correction job of domain 0 and one key load
+4          Slot 0 bound to domain 0 and slot 1 to domain 1, one request on port 0. A
+           correction job of domain 0 on slot 0, release of slot 0, bind to domain 1, key
+           load and a correction job of domain 1 on slot 0
 =========  ==============================================================================
 
 Pipeline model
@@ -139,6 +177,12 @@ Tables (pipeline model)         No entry is both free and valid. The head and ta
                                 appended. A pick finds a queued entry of its list. An ID successor parked on
                                 an append is never released by a pick. Every completion finds a granted
                                 entry outside the grant stages, so every entry completes exactly once
+Lists (message model)           The queued entries of a list hold distinct places. A grant pops a queued
+                                entry of the picked list. A same-list ID successor is never still parked when
+                                its predecessor is granted
+Jobs (message model)            A raw read or write-back is granted with a key only under the binding in force
+                                when its job was accepted. A write-back is refused for a stale mark only when
+                                the mark is its own job's. A stale mark is set only while its job's watch runs
 ==============================  ============================================================================
 
 Decisions
@@ -154,17 +198,28 @@ The models fix the following points, which the plan leaves open.
   arbiter sees hold reaches the count one cycle after hold is seen.
 * The refuse mark is set in merge stage 1 from the closing bit. In the pipeline it is needed for
   safety, because the registered live query can miss an entry that is still in the merge stages when
-  the release frees the slot (case P6). In the message model, whose live query is exact, the release
-  is safe without the mark, and the mark only keeps a steady stream of new operations from holding the
-  release off.
+  the release frees the slot (case P6). In the message model, whose live query sees every entry at
+  once, the mark only keeps a steady stream of new operations from holding the release off.
 * An operation that merged while its slot was free, after a release had ended, carries no mark. It is
   refused when the slot is still free at its grant, and it is served under the binding in force at its
   grant otherwise. The hardware cannot tell such a request from one issued after the bind.
 * The stale watch runs from the raw read's grant to the write-back's grant. It is set by the grant of a
-  full write to the line, by a partial write to the line whose old line verified, by a key load of the
-  slot and by a release of the slot. A refused operation never sets it. A stale write-back is refused at
-  its grant, nothing is written, and the job reports stale. Every write counted by the watch is ahead of
-  the write-back in the line's hazard chain, so the flag is final before the write-back can be picked.
+  full write or another write-back to the line, by a partial write to the line whose old line verified,
+  by a key load of the slot and by a release of the slot. A refused operation never sets it. A stale
+  write-back is refused at its pick, nothing is written, and the job reports stale. Every write counted
+  by the watch is ahead of the write-back in the line's hazard chain, so the flag is final before the
+  write-back can be picked. A key load or release that starts between the pick and the grant of a
+  normal write-back does not stop it, because its key use is already counted.
+* The stale mark belongs to the job that set it. It refuses that job's write-back only, wherever the
+  write-back waits, and it ends with that write-back. A write-back of a job that ended stale can still
+  be in the op table after its slot was released and bound to another domain (merged with the refuse
+  mark and parked behind a same-line operation of another slot), and a mark kept per slot would then
+  refuse the new owner's write-back (case M8).
+* A release must also wait for a raw read or write-back that the search has issued and that is still
+  in the search's own request register. The release query counts the maintenance register of
+  ``smie_maint`` but not that register, so such an operation can merge without the refuse mark after
+  the rebind. A write-back is still refused, by its own job's stale mark, but a raw read is granted
+  under the new owner's binding and key (case M7).
 * An ID successor of the same list is released at its predecessor's append, because FIFO order in the
   list then keeps the ID order, and one of another list at its predecessor's pick. Merge stage 1 must
   look at the predecessor's state as well as at the events of its cycle, because a ready predecessor
@@ -181,45 +236,145 @@ Left out
 The models do not contain weights, caps, credits and the MAC meter (the arbiter may always idle),
 read and write trackers, the AXI channels themselves, burst errors, downstream errors, fault queues,
 the search itself (its result is chosen freely), the initializer and the scrubber, more than one key
-load or release per run (except the release, rebind and key load sequence of scenario 2), and reset.
-Arrivals that meet in the same cycle are ordered by the merge before they reach the models. The
-message model uses one AXI ID. Scenario 3 of the message model uses one slot and one request per port,
-and the pipeline model uses two entries and three arrivals, because larger sizes run past five minutes.
-Scenario 2 of the pipeline model leaves out partial writes for the same reason.
+load or release per run (except the release, rebind and key load sequences), and reset. Arrivals that
+meet in the same cycle are ordered by the merge before they reach the models. The pipeline model uses
+two entries and three arrivals, and its scenario 2 leaves out partial writes, because larger sizes run
+past five minutes.
+
+The message model leaves out the following, each to keep its runs within five minutes on a shared
+machine.
+
+* Timing. The wake stages, the arbiter stages and the grant stages are steps that can be delayed
+  without bound, so a refusal can wait longer than it would in hardware. Every order the hardware
+  can produce is explored, and some that it cannot.
+* More than two picks in flight, and two in scenarios 2 to 4. Scenario 1 covers a list picked again
+  before its first pick has popped.
+* Partial writes in scenario 2. They are covered with a key load in scenarios 1 and 3.
+* Bit flips. A line tagged before a key load fails its verify after it, which gives the failed
+  partial write and the poisoned read that a flip would give.
+* A release in scenario 3. Scenario 4 releases the slot of a correction job at any point of the job.
+* A second request in scenario 4, which runs past five minutes with two.
+* The other clients of the maintenance register. A search request waits there, or in the search's
+  register, for any number of steps, which covers a register held by an init line or a scrub read of
+  another slot. The search's register is kept apart from the maintenance register only in scenario 4,
+  because only a rebind tells the two apart.
+* More than one job per domain, jobs on slot 1 and the AMBIGUOUS result, which ends a job like NONE.
+
+The fields of an operation are undefined once they are no longer read, and a job drops its raw data
+when it ends, so that equal states are not told apart by stale values.
 
 The pipeline model leaves out the arbiter tree, whose top stage checks every candidate exactly against
 the counts and slot state that the model's arbiter reads directly, and the write-back register and its
 stale bit. With two entries no cycle has more than two completions, so the case of four completions,
 a pick and a merge in one cycle rests on the argument in ``doc/design.rst`` and on the directed tests.
-The message model keeps one queue per source and slot in arrival order, which is a stricter order than
-the ready lists, so its results still hold for the orders it explores.
 
 Results
 -------
 
-rumur 2025.02.02, eight threads, on a shared machine. Times include the liveness check.
+rumur 2025.02.02. The message model rows were measured with ``model/run_models.sh`` (the script behind
+``make model``), three threads and ``cc -O2 -mcx16``, on a machine shared with other jobs and loaded to
+about three times its core count, so the times are long for their state counts. Times include the
+liveness check. A run that stops at an error reports the states explored until then.
 
-======================  ========  ==========  ==========  =======  ======
-Model                   Scenario  States      Rules       Seconds  Result
-======================  ========  ==========  ==========  =======  ======
-``smie_messages``       1         678,156     2,209,449   24       Pass
-``smie_messages``       2         574,219     1,848,819   18       Pass
-``smie_messages``       3         1,161,012   3,953,852   43       Pass
-``smie_optable_pipe``   1         3,631,604   6,194,016   244      Pass
-``smie_optable_pipe``   2         2,534,626   3,927,627   138      Pass
-======================  ========  ==========  ==========  =======  ======
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 24 11 11 8 20
 
-The message model rows are from the run before the ready lists, which do not change that model. The
-pipeline model rows are from the ready-list model, run with ``cc -O2 -mcx16`` on a machine loaded to
-about twice its core count. Scenario 1 is the closest to the five-minute limit.
+   * - Model
+     - Scenario
+     - Constants
+     - States
+     - Rules
+     - Seconds
+     - Result
+   * - ``smie_messages``
+     - 1
+     - Defaults
+     - 773,334
+     - 2,473,730
+     - 261
+     - Pass
+   * - ``smie_messages``
+     - 2
+     - Defaults
+     - 304,632
+     - 908,129
+     - 53
+     - Pass
+   * - ``smie_messages``
+     - 3
+     - Defaults
+     - 205,816
+     - 574,760
+     - 34
+     - Pass
+   * - ``smie_messages``
+     - 4
+     - Defaults
+     - 14,294
+     - 29,515
+     - 1
+     - Fail, case M7
+   * - ``smie_messages``
+     - 4
+     - ``LIVE_SEARCH_REG=true``
+     - 51,116
+     - 106,619
+     - 6
+     - Pass
+   * - ``smie_messages``
+     - 4
+     - ``STALE_PER_SLOT=true``, ``LIVE_SEARCH_REG=true``
+     - 7,434
+     - 14,766
+     - 1
+     - Fail, case M8
+   * - ``smie_messages``
+     - 1
+     - ``PICK_COUNT=false``
+     - 13,849
+     - 18,712
+     - 1
+     - Fail, case M9
+   * - ``smie_messages``
+     - 1
+     - ``SAME_LIST_ID_WAIT=false``
+     - 58,320
+     - 134,951
+     - 6
+     - Fail, case M10
+   * - ``smie_optable_pipe``
+     - 1
+     - Defaults
+     - 3,631,604
+     - 6,194,016
+     - 244
+     - Pass
+   * - ``smie_optable_pipe``
+     - 2
+     - Defaults
+     - 2,534,626
+     - 3,927,627
+     - 138
+     - Pass
+
+Scenario 4 fails with the RTL as it stands, because the release query leaves out the search's request
+register (case M7), and passes when the register is counted. It is run both ways by ``make model``, so
+the target fails until the RTL counts the register. The per-slot stale rule of the RTL cannot show up
+in the default runs, which model the per-job mark, and was checked in one rule-removal run. The
+pipeline model rows are from an earlier run of the same model with eight threads on a machine loaded to
+about twice its core count. Scenario 1 of the message model and scenario 1 of the pipeline model are
+the closest to the five-minute limit.
 
 Counterexamples and directed tests
 ----------------------------------
 
-Both models pass with the rules of the design. Each rule that the models depend on was then removed on
-its own, and the counterexample that the checker produced became a directed test. Cases P1 to P6 come
-from the pipeline model before the ready lists, and P7 and P8 from the ready-list model (scenario 1). The stimulus gives
-the order of events at the ports. The expected outcome is that of the full design.
+Both models pass with the rules of the design, except for case M7, which is a fault of the RTL. Each
+rule that the models depend on was then removed on its own, and the counterexample that the checker
+produced became a directed test. Cases M1 to M6 come from the message model before the ready lists,
+M7 to M10 from the ready-list message model, P1 to P6 from the pipeline model before the ready lists,
+and P7 and P8 from the ready-list pipeline model (scenario 1). The stimulus gives the order of events
+at the ports. The expected outcome is that of the full design.
 
 .. list-table::
    :header-rows: 1
@@ -337,3 +492,52 @@ the order of events at the ports. The expected outcome is that of the full desig
      - A burst of same-ID reads of one port and slot to distinct lines, accepted in consecutive cycles,
        and the same burst with a one-cycle gap
      - Every read is granted and answered in order and no port hangs
+   * - M7
+     - None, fault of the RTL (message model, scenario 4). The release query counts the maintenance
+       register of ``smie_maint`` but not the search's request register
+     - A read of port 0 on slot 1 is granted. Domain A's correction job on slot 0 issues its raw read,
+       which stays in the search's request register. The release of slot 0 ends the job stale, drains,
+       zeroizes and frees the slot. Slot 0 is bound to domain B and loaded with a key. The raw read then
+       reaches the merge without the refuse mark and is granted under B's binding and key
+     - Not yet written. The raw read must stay in the search's register for the whole release, bind
+       and key load. A flood of reads with long downstream latency on all four ports builds a merge
+       backlog, a ``correct`` of a third domain on another slot puts its raw read in the maintenance
+       register behind that backlog, and ``correct`` of domain A on slot 0 follows. Then
+       ``slot_release``, ``slot_bind`` to domain B and ``key_load`` of slot 0 are issued with their
+       arguments written before the flood
+     - A's job ends STALE and its line has no downstream read after the release started, or the read is
+       refused. B's job on slot 0 and B's fault queue are not affected
+   * - M8
+     - Per-job stale mark, replaced by the per-slot bit of the RTL (message model, scenario 4, with the
+       search's register counted)
+     - Domain A's job on slot 0, line X, issues its write-back. The release of slot 0 starts before the
+       write-back merges, so A's job is stale, and the write-back merges with the refuse mark. The
+       release frees the slot while the write-back is still in the refusal list. Slot 0 is bound to
+       domain B and loaded with a key, and B's job on slot 0, line Y, finds a fix. B's write-back is
+       picked as a refusal because of A's mark, and B reports STALE
+     - ``top_model_m8``. Slot 20 of domain 2 and slot 21 of domain 4 share keys. ``correct`` of domain
+       2 on slot 20, intact line X, weight 0. After the raw read's R, a read of X on slot 21 with a
+       downstream latency of 6,000 cycles, then ``slot_release`` of slot 20 at a delay swept from 0
+       cycles upwards. At the first delay at which the release ends while A's result still reads
+       RUNNING, slot 20 is bound to domain 3, loaded with a key, and ``correct`` of domain 3 runs on an
+       intact line Y, weight 0
+     - A's job ends STALE and X is not rewritten. B's job ends FIXED and Y is written back with a tag
+       under B's key. The read of X on slot 21 returns OKAY. The test fails if no delay leaves A's
+       write-back in flight
+   * - M9
+     - Arbiter count covering the picks in flight (message model, scenario 1)
+     - A partial write of port 1 on slot 1 is alone in its list. The list is picked twice before the
+       first pick pops its entry, and the second pop finds the list empty
+     - ``top_model_p5``, the stimulus of case P5 (one request alone in its list, with an arbiter free
+       of other work), and the test of case P7 for a list that holds several entries
+     - As P5 and P7
+   * - M10
+     - Same-list ID wait (message model, scenario 1)
+     - Port 1 reads line X of slot 0. Port 0 reads X of slot 0 with ID 0, which parks behind the first
+       read, then line Y of slot 0 with the same ID. The second read of port 0 goes to the same Read
+       list at once and is granted ahead of the first
+     - ``top_model_m10``. Slots 6 and 7 share keys. A write of port 1 on slot 7 to line X, held by a
+       downstream write latency of 600 cycles. Once it has reached the memory, port 0 reads X and then
+       Y on slot 6, both with ID 5
+     - The read of X goes downstream after the write's B, and the read of Y after the read of X. Both
+       reads return OKAY, in order

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# usage: model/run_models.sh [build folder]
+# usage: model/run_models.sh [build folder] [model:scenario[:constant=value]...]...
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-build/model}
+shift $(($# > 0 ? 1 : 0))
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 time_limit=300
@@ -24,26 +25,49 @@ fi
 passed=0
 failed=0
 
-# model file and scenario numbers
+# model file, scenario number and constants set apart from the model's values
 runs=(
   "smie_messages 1"
   "smie_messages 2"
   "smie_messages 3"
+  "smie_messages 4"
+  "smie_messages 4 LIVE_SEARCH_REG=true"
   "smie_optable_pipe 1"
   "smie_optable_pipe 2"
 )
+if [ $# -gt 0 ]; then
+  runs=()
+  for arg in "$@"; do
+    runs+=("${arg//:/ }")
+  done
+fi
 
-printf '%-20s %-8s %12s %12s %8s  %s\n' model scenario states rules seconds result
+printf '%-20s %-8s %-28s %10s %10s %8s  %s\n' model scenario constants states rules seconds result
 for run in "${runs[@]}"; do
-  read -r model scenario <<<"$run"
+  read -r model scenario settings <<<"$run"
   name=${model}_s${scenario}
+  for setting in $settings; do
+    name=${name}_$(tr 'A-Z=' 'a-z_' <<<"$setting")
+  done
   source_file="$build/$name.m"
 
-  # the scenario is a constant of the model
+  # the scenario and the switches are constants of the model
   sed "s/^  SCENARIO: 1;/  SCENARIO: $scenario;/" "$root/model/$model.m" >"$source_file"
-  if ! grep -q "^  SCENARIO: $scenario;" "$source_file"; then
+  result=""
+  seconds=""
+  for setting in $settings; do
+    constant=${setting%%=*}
+    value=${setting#*=}
+    sed -i "s/^  $constant: [A-Za-z0-9]*;/  $constant: $value;/" "$source_file"
+    if ! grep -q "^  $constant: $value;" "$source_file"; then
+      result="no constant $constant"
+    fi
+  done
+  if [ -n "$result" ]; then
+    :
+  elif ! grep -q "^  SCENARIO: $scenario;" "$source_file"; then
     result="no scenario constant"
-  elif ! rumur --colour off --deadlock-detection stuck --output "$build/$name.c" \
+  elif ! rumur --colour off --threads 3 --deadlock-detection stuck --output "$build/$name.c" \
     "$source_file" >"$build/$name.gen.log" 2>&1; then
     result="rumur failed"
   elif ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
@@ -57,7 +81,8 @@ for run in "${runs[@]}"; do
     if [ "$status" -eq 124 ]; then
       result="time-out after ${time_limit} s"
     elif grep -q "error trace for the error" "$build/$name.log"; then
-      result="$(grep -A2 'error trace for the error' "$build/$name.log" | sed -n 3p | sed 's/^[[:space:]]*//')"
+      result="$(grep -A2 'error trace for the error' "$build/$name.log" | sed -n 3p |
+        sed 's/^[[:space:]]*//; s|[^ ]*/||')"
     elif grep -q "liveness property .* violated" "$build/$name.log"; then
       result="$(grep -m1 'liveness property .* violated' "$build/$name.log" | sed 's/^[[:space:]]*//')"
     elif [ "$status" -ne 0 ]; then
@@ -78,10 +103,12 @@ for run in "${runs[@]}"; do
 
   if [ "$result" = "ok" ]; then
     passed=$((passed + 1))
-    printf '%-20s %-8s %12s %12s %8s  %s\n' "$model" "$scenario" "$states" "$rules" "$seconds" ok
+    printf '%-20s %-8s %-28s %10s %10s %8s  %s\n' "$model" "$scenario" "${settings:--}" "$states" \
+      "$rules" "$seconds" ok
   else
     failed=$((failed + 1))
-    printf '%-20s %-8s %12s %12s %8s  FAIL %s\n' "$model" "$scenario" - - - "$result"
+    printf '%-20s %-8s %-28s %10s %10s %8s  FAIL %s\n' "$model" "$scenario" "${settings:--}" - - \
+      "${seconds:--}" "$result"
   fi
 done
 
