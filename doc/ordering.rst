@@ -499,14 +499,15 @@ at the ports. The expected outcome is that of the full design.
        which stays in the search's request register. The release of slot 0 ends the job stale, drains,
        zeroizes and frees the slot. Slot 0 is bound to domain B and loaded with a key. The raw read then
        reaches the merge without the refuse mark and is granted under B's binding and key
-     - Not yet written. The raw read must stay in the search's register for the whole release, bind
-       and key load. A flood of reads with long downstream latency on all four ports builds a merge
-       backlog, a ``correct`` of a third domain on another slot puts its raw read in the maintenance
-       register behind that backlog, and ``correct`` of domain A on slot 0 follows. Then
-       ``slot_release``, ``slot_bind`` to domain B and ``key_load`` of slot 0 are issued with their
-       arguments written before the flood
-     - A's job ends STALE and its line has no downstream read after the release started, or the read is
-       refused. B's job on slot 0 and B's fault queue are not affected
+     - ``top_model_m7``. Slot 24 of domain 5, slot 25 of domain 1 and slot 26 of domain 6, with the
+       arguments of every command below written first. The four ports offer 32 reads and 16 writes
+       each on slot 26 at once, with a downstream read latency of 3,000 cycles, which builds a merge
+       backlog. 45 cycles later ``correct`` of domain 1 on slot 25 puts its raw read in the
+       maintenance register behind the backlog, and ``correct`` of domain 5 on an intact line X of
+       slot 24 follows. Then ``slot_release`` of slot 24, ``slot_bind`` to domain 7 and ``key_load``
+       are issued, which takes about 60 cycles. The test fails if the raw read of domain 1 reaches
+       the memory before the key load has ended
+     - Domain 5's job ends STALE and line X has no downstream read. Domain 1's job ends FIXED
    * - M8
      - Per-job stale mark, replaced by the per-slot bit of the RTL (message model, scenario 4, with the
        search's register counted)

@@ -198,6 +198,17 @@ model.
      - A partial write that passes its check gives STALE and the merged line.
        A partial write of a damaged line is answered SLVERR with a PWRITE
        record, and the job ends FIXED
+   * - ``top_model_m7``
+     - A flood of port traffic holds the maintenance register with another
+       domain's raw read while domain A's raw read waits in the search's
+       register, and slot 24 is released, bound to domain B and loaded. A's
+       raw read must not reach the memory under B's binding, and A's job ends
+       STALE (case M7 of ``doc/ordering.rst``)
+   * - ``top_model_m8``
+     - A release swept over the end of a limit 0 search leaves A's write-back
+       in the op table with the refused mark, behind a slow same-line read of
+       another slot. A job of domain B on the rebound slot must end FIXED
+       (case M8)
    * - ``top_search_stale``
      - A full write 2,000 cycles into a search of limit 2 gives STALE. A second
        job on the rewritten, intact line gives FIXED with data weight 0

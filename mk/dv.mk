@@ -26,7 +26,8 @@ DV_TESTS := model_vectors:1 \
   top_search_eight_domains:90 top_search_cmd_status:91 top_search_ambiguous:92 \
   top_search_stale_key:93 top_search_stale_release:94 top_search_not_stale:95 top_search_reset:96 \
   top_soak:130 top_soak_reset:132 top_dn_exact:134 top_burst_wire:136 top_wlast_free:143 \
-  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142
+  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142 \
+  top_model_m7:145 top_model_m8:144 top_model_m10:146
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \

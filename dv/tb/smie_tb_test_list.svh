@@ -288,6 +288,18 @@ class smie_tests;
         smie_model_m6_test t = new(name);
         return t;
       end
+      "top_model_m7": begin
+        smie_model_m7_test t = new(name);
+        return t;
+      end
+      "top_model_m8": begin
+        smie_model_m8_test t = new(name);
+        return t;
+      end
+      "top_model_m10": begin
+        smie_model_m10_test t = new(name);
+        return t;
+      end
       "top_soak": begin
         smie_soak_test t = new(name);
         return t;

@@ -248,8 +248,12 @@ now.
 - After a release ends a correction job, the domain's next job waits to send
   its raw read until the old job's raw read or write-back has been answered.
   A stale write-back still in the op table when its slot is released and bound
-  to another domain could cause that domain's write-back on the same slot to be
-  refused too.
+  to another domain refuses that domain's write-back on the same slot too,
+  because the search drives its stale bit per slot (`top_model_m8` fails,
+  case M8 of `doc/ordering.rst`).
+- The release query does not count the search's own request register, so a
+  raw read held there for the whole release can be granted under the next
+  owner's binding (case M7 of `doc/ordering.rst`, so `make model` fails).
 - The requirements name a 64-entry address table. Same-line requests are
   serialized by the 256-entry op table's line compare instead, because 64
   entries would limit throughput to about 0.42 lines per cycle
@@ -257,7 +261,8 @@ now.
 - The Murphi pipeline model was rerun on the ready lists (two scenarios, the
   second without partial writes to stay under five minutes). It leaves out the
   arbiter tree, the write-back lists and more than two completions per cycle.
-  The message model was not rerun after the queues were replaced.
+  The message model was moved to the ready lists and rerun in four scenarios,
+  cut down to stay under five minutes (`doc/ordering.rst`).
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
