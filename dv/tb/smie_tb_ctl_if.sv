@@ -9,6 +9,7 @@ interface smie_tb_ctl_if (
   logic   rst_n;
   longint cycle;
   logic   force_accept;
+  int     optable_live;
 endinterface
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

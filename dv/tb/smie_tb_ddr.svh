@@ -40,6 +40,11 @@ class smie_ddr_model;
   int                            wready_pct                              = 100;
   smie_model                     backing;
 
+  // responses a test holds back, all reads or writes, or those of a line until a cycle
+  bit                            hold_reads;
+  bit                            hold_writes;
+  longint                        hold_until      [smie_line_addr_t];
+
   // error injection on chosen lines, one shot each
   int                            rd_error_lines  [smie_line_addr_t];
   int                            wr_error_lines  [smie_line_addr_t];
@@ -128,9 +133,14 @@ class smie_ddr_model;
     wr_inflight = 0;
   endfunction
 
-  function int pick(ref smie_ddr_op q[$]);
+  function bit held_line(smie_line_addr_t line);
+    return hold_until.exists(line) && hold_until[line] > ctl.cycle;
+  endfunction
+
+  function int pick(ref smie_ddr_op q[$], input bit hold);
     int ready[$];
-    foreach (q[i]) if (q[i].due <= ctl.cycle) ready.push_back(i);
+    if (hold) return -1;
+    foreach (q[i]) if (q[i].due <= ctl.cycle && !held_line(q[i].line)) ready.push_back(i);
     if (ready.size() == 0) return -1;
     if (!out_of_order) return ready[0];
     return ready[$urandom_range(ready.size()-1)];
@@ -253,7 +263,7 @@ class smie_ddr_model;
 
       if (r_hs) vif.rvalid = 1'b0;
       if (r_cur == null) begin
-        int i = pick(reads);
+        int i = pick(reads, hold_reads);
         if (i >= 0) begin
           smie_mem_line_t l;
           r_cur = reads[i];
@@ -276,7 +286,7 @@ class smie_ddr_model;
 
       if (b_hs) vif.bvalid = 1'b0;
       if (b_cur == null) begin
-        int i = pick(writes);
+        int i = pick(writes, hold_writes);
         if (i >= 0) begin
           b_cur = writes[i];
           writes.delete(i);

@@ -198,6 +198,13 @@ module smie_tb_top #(
   end
 `endif
 
+  // live op table entries, sampled once the flops have settled. The netlist has no such name
+`ifndef SMIE_GATE
+  always @(posedge clk) #2 ctl.optable_live = $countones(u_dut.u_optable.entry_valid_q);
+`else
+  initial ctl.optable_live = -1;
+`endif
+
   initial begin
     smie_env env;
     env = new(ctl, up[0], up[1], up[2], up[3], dn, apb);
