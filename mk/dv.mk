@@ -26,13 +26,17 @@ DV_TESTS := model_vectors:1 \
   top_search_eight_domains:90 top_search_cmd_status:91 top_search_ambiguous:92 \
   top_search_stale_key:93 top_search_stale_release:94 top_search_not_stale:95 top_search_reset:96 \
   top_soak:130 top_soak_reset:132 top_dn_exact:134 top_burst_wire:136 top_wlast_free:143 \
-  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142
+  top_cap_hold:138 top_cmd_busy:139 top_fault_irq:140 top_time_wrap:141 top_id_spacing:142 \
+  top_drops_saturate:150 top_fault_same_cycle:151 top_keyload_same_drain:152 top_optable_full:153 \
+  top_fault_rebind:154
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
   top_key_reload:65 top_reset_mid:66 top_first_cycle:67 \
   top_maint_cmds:121 top_init_range:122 top_scrub_regs:123 top_search_unsupported:124 \
-  top_soak:131 top_soak_reset:133 top_dn_exact:135 top_burst_wire:137
+  top_soak:131 top_soak_reset:133 top_dn_exact:135 top_burst_wire:137 \
+  top_drops_saturate:155 top_fault_same_cycle:156 top_keyload_same_drain:157 \
+  top_optable_full:158 top_fault_rebind:159
 
 .PHONY: tb-build test-top
 
@@ -82,6 +86,7 @@ DV_KNOWN := dv/known_issues.txt
 # the longest tests start first and the minimal build next, so that the short default tests fill
 # the last slots
 DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_time_wrap top_init_rate \
+  top_drops_saturate \
   top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness top_hot_line
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))

@@ -25,6 +25,7 @@ package smie_tb_pkg;
   `include "smie_tb_tests_search.svh"
   `include "smie_tb_tests_maint.svh"
   `include "smie_tb_tests_soak.svh"
+  `include "smie_tb_tests_rules.svh"
   `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */

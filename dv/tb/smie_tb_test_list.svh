@@ -328,6 +328,26 @@ class smie_tests;
         smie_id_spacing_test t = new(name);
         return t;
       end
+      "top_drops_saturate": begin
+        smie_drops_saturate_test t = new(name);
+        return t;
+      end
+      "top_fault_same_cycle": begin
+        smie_fault_same_cycle_test t = new(name);
+        return t;
+      end
+      "top_keyload_same_drain": begin
+        smie_keyload_same_drain_test t = new(name);
+        return t;
+      end
+      "top_optable_full": begin
+        smie_optable_full_test t = new(name);
+        return t;
+      end
+      "top_fault_rebind": begin
+        smie_fault_rebind_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
