@@ -544,6 +544,73 @@ no port is ready in reset.
      - Reads of one ID alternating between two slots reach the memory at least
        eight cycles apart, and 16 reads of one ID and slot reach it in 16
        cycles
+   * - ``top_drops_saturate``
+     - 65,546 failing reads of never-written lines on four ports at the line
+       rate, with a read latency of 4 cycles, leave ``FAULT_DROPS`` at 65,530
+       and OVERFLOW set. Five more reach 65,535, and one more and then 2,000
+       more leave it there. ``FAULT_DROPS`` is read every 1,500 cycles while
+       the reads run and may never fall. A 1 in bit 8 on another page and
+       0x0FF on the own page clear nothing, and a 1 in bit 8 on the own page
+       clears OVERFLOW and the drops and keeps the 16 records. The next drop
+       counts 1. Default and minimal builds
+   * - ``top_fault_same_cycle``
+     - A READ or DN_READ record and a DN_WRITE record of one domain filed in
+       one cycle, and one cycle apart either way (see below). The same pair on
+       a queue of 15 records keeps the READ record and drops the DN_WRITE.
+       Default and minimal builds
+   * - ``top_keyload_same_drain``
+     - ``key_load`` of two slots from pages 1 and 2, each held by a read whose
+       master keeps RREADY low, with eight more reads of the slots in flight.
+       The two held reads are taken in the same cycle, and one cycle apart
+       either way, in three rounds. Both loads complete with OK after their
+       own handshake, a line written and read after each completion returns
+       OKAY, and the five lines written before each load fail with SLVERR,
+       poison and a READ record. Default and minimal builds
+   * - ``top_optable_full``
+     - The memory holds every response and the masters hold B while each port
+       is offered 40 reads and 60 writes, so that its 32 read and 16 write
+       trackers fill. A 512-line ``init_range``, and in the default build a
+       scrub region read at an interval of 1, take the entries left, and the
+       masters then take B so that more writes come in. The table must reach
+       256 live entries (see below), and for 400 cycles no port takes a
+       request while every port holds exactly 32 reads and 16 writes. At no
+       time may a port have more reads or writes accepted and unanswered than
+       it has trackers. Once the memory lets go, every request of every port
+       arrives and is answered once, and the job completes with its lines
+       checked. Default and minimal builds
+   * - ``top_fault_rebind``
+     - A read of a damaged line of slot 30 (domain 5) is kept at the memory
+       while the slot is released. The release waits, and ``slot_bind`` to
+       domain 6 meanwhile is refused. Once the read returns, the slot is bound
+       to domain 6, whose own failing read is queued on its page. A full write
+       of slot 31 (domain 5) has its downstream B, an error, held while the
+       slot is released and, when the release completes first, bound to domain
+       6 with a new key. The READ and DN_WRITE records reach domain 5, and
+       domain 6 holds only its own record. Default and minimal builds
+
+Records filed in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order of two records is seen only when they are popped, so
+``top_fault_same_cycle`` first measures how long each kind takes to be filed.
+Each kind is filed alone on an empty queue with ``IRQ_ENABLE`` set, and the
+cycle in which ``irq`` rises is taken against the downstream R (READ, DN_READ)
+or B (DN_WRITE), twice, and the two figures must agree. The memory model can
+hold the responses of one line until a chosen cycle, and the test places the B
+d cycles after the R, with d the difference of the two delays. Both records are
+then filed in one cycle, and ``irq`` must rise in that cycle. The READ or
+DN_READ record must be popped first for offsets d and d + 1, and the DN_WRITE
+record first for d - 1.
+
+Full op table
+~~~~~~~~~~~~~
+
+The testbench top copies the number of set bits of
+``u_optable.entry_valid_q`` into the control interface in every cycle, and
+``top_optable_full`` is the only test that reads it. The test prints the count
+with the port trackers full, after the maintenance source has added its
+operations and after the masters take B, and fails when the peak is below 256.
+The netlist has no such name, so a gate-level build reads -1.
 
 Formal proofs
 -------------
