@@ -56,6 +56,9 @@ module smie_crypto_tb;
     end
   end
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -64,6 +67,7 @@ module smie_crypto_tb;
       if (failed <= MAX_REPORTS) begin
         $display("FAIL cycle %0d: %s", cycle, what);
       end
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 

@@ -16,10 +16,14 @@ module smie_dnport_utb
 
   int unsigned errors;
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(input bit condition, input string what);
     if (!condition) begin
       errors++;
       $display("FAIL cycle %0d: %s", cycle, what);
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 

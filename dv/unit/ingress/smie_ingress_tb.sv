@@ -176,10 +176,14 @@ module smie_ingress_tb;
   logic        [SLOT_W-1:0] bdone_slots        [$];
   smie_rsp_t                verified           [$];
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(input bit condition, input string what);
     if (!condition) begin
       errors++;
       $display("FAIL cycle %0d: %s", cycle, what);
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 
@@ -1127,110 +1131,73 @@ module smie_ingress_tb;
       .cycle(cycle)
   );
 
+  // in the order of the full run, +test=<name> runs one of them
+  localparam int NUM_TESTS = 23;
+  string test_names[NUM_TESTS] = '{
+      "single_read",
+      "read_errors",
+      "writes",
+      "read_order",
+      "write_order",
+      "bursts",
+      "w_before_aw",
+      "w_after_read",
+      "backpressure",
+      "enable",
+      "tracker_limits",
+      "arrival_order",
+      "dnport_reads",
+      "dnport_read_limit",
+      "dnport_writes",
+      "dnport_write_limit",
+      "dnport_mac_stall",
+      "dnport_write_error",
+      "burst_mixed",
+      "same_id_stream",
+      "reset_mid_traffic",
+      "random_traffic",
+      "dnport_reset"
+  };
+
   initial begin
+    string selected;
     passed = 0;
     failed = 0;
     cycle = 0;
     test_start = 0;
     optable_ingress_time = '0;
     rst_n = 1'b0;
-    for (int t = 0; t < 23; t++) begin
+    if (!$value$plusargs("test=%s", selected)) selected = "all";
+    for (int t = 0; t < NUM_TESTS; t++) begin
+      if (selected != "all" && selected != test_names[t]) continue;
       errors = 0;
       test_start = cycle;
+      test_name = test_names[t];
       reset_dut();
       case (t)
-        0: begin
-          test_name = "single_read";
-          test_single_read();
-        end
-        1: begin
-          test_name = "read_errors";
-          test_read_errors();
-        end
-        2: begin
-          test_name = "writes";
-          test_writes();
-        end
-        3: begin
-          test_name = "read_order";
-          test_read_order();
-        end
-        4: begin
-          test_name = "write_order";
-          test_write_order();
-        end
-        5: begin
-          test_name = "bursts";
-          test_bursts();
-        end
-        6: begin
-          test_name = "w_before_aw";
-          test_w_before_aw();
-        end
-        7: begin
-          test_name = "w_after_read";
-          test_w_after_read();
-        end
-        8: begin
-          test_name = "backpressure";
-          test_backpressure();
-        end
-        9: begin
-          test_name = "enable";
-          test_enable();
-        end
-        10: begin
-          test_name = "tracker_limits";
-          test_tracker_limits();
-        end
-        11: begin
-          test_name = "arrival_order";
-          test_arrival_order();
-        end
-        12: begin
-          test_name = "dnport_reads";
-          u_dn.test_dn_reads();
-        end
-        13: begin
-          test_name = "dnport_read_limit";
-          u_dn.test_dn_read_limit();
-        end
-        14: begin
-          test_name = "dnport_writes";
-          u_dn.test_dn_writes();
-        end
-        15: begin
-          test_name = "dnport_write_limit";
-          u_dn.test_dn_write_limit();
-        end
-        16: begin
-          test_name = "dnport_mac_stall";
-          u_dn.test_dn_mac_stall();
-        end
-        17: begin
-          test_name = "dnport_write_error";
-          u_dn.test_dn_write_error();
-        end
-        18: begin
-          test_name = "burst_mixed";
-          test_burst_mixed();
-        end
-        19: begin
-          test_name = "same_id_stream";
-          test_same_id_stream();
-        end
-        20: begin
-          test_name = "reset_mid_traffic";
-          test_reset_mid_traffic();
-        end
-        21: begin
-          test_name = "random_traffic";
-          test_random_traffic();
-        end
-        default: begin
-          test_name = "dnport_reset";
-          test_dn_reset();
-        end
+        0: test_single_read();
+        1: test_read_errors();
+        2: test_writes();
+        3: test_read_order();
+        4: test_write_order();
+        5: test_bursts();
+        6: test_w_before_aw();
+        7: test_w_after_read();
+        8: test_backpressure();
+        9: test_enable();
+        10: test_tracker_limits();
+        11: test_arrival_order();
+        12: u_dn.test_dn_reads();
+        13: u_dn.test_dn_read_limit();
+        14: u_dn.test_dn_writes();
+        15: u_dn.test_dn_write_limit();
+        16: u_dn.test_dn_mac_stall();
+        17: u_dn.test_dn_write_error();
+        18: test_burst_mixed();
+        19: test_same_id_stream();
+        20: test_reset_mid_traffic();
+        21: test_random_traffic();
+        default: test_dn_reset();
       endcase
       wait_cycles(5);
       errors += u_dn.errors;
@@ -1242,6 +1209,10 @@ module smie_ingress_tb;
         failed++;
         $display("FAIL %s (%0d errors)", test_name, errors);
       end
+    end
+    if (passed + failed == 0) begin
+      $display("FAIL %s: no such test", selected);
+      failed = 1;
     end
     $display("%0d passed, %0d failed", passed, failed);
     smie_tb_status(int'(failed != 0));

@@ -90,12 +90,16 @@ module smie_keystore_tb #(
   int unsigned failed;
   longint unsigned cycle;
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
     end else begin
       failed++;
       $display("FAIL cycle %0d: %s", cycle, what);
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 

@@ -169,12 +169,16 @@ module smie_regs_tb #(
   int unsigned passed;
   int unsigned failed;
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, what);
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 

@@ -199,11 +199,15 @@ module smie_optarb_tb;
   int live_hist[$];
   int live_ambiguous_hist[$];
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= 20) begin
       $display("ERROR cycle %0d: %s", cycle, msg);
     end
+    if (stop_at_failure) $fatal(1, "stopped at the first failing check");
   endfunction
 
   function automatic bit time_older(int a, int b);

@@ -21,6 +21,9 @@ module smie_search_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -29,6 +32,7 @@ module smie_search_tb;
       if (failed <= MAX_REPORTS) begin
         $display("FAIL cycle %0d: %s", cycle, what);
       end
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 

@@ -151,10 +151,14 @@ module smie_wrv_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
+  bit stop_at_failure = $test$plusargs("stop_at_failure");
+
   function automatic void check(bit condition, string message);
     if (!condition) begin
       test_errors++;
       $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
   endfunction
 
@@ -169,6 +173,7 @@ module smie_wrv_tb;
       $display("pass %s", test_name);
     end else begin
       tests_failed++;
+      if (stop_at_failure) $fatal(1, "stopped at the end of the first failing test");
     end
   endtask
 
@@ -445,9 +450,12 @@ module smie_wrv_tb;
   `include "smie_wrv_tests_faultq.svh"
   `include "smie_wrv_tests_wrandom.svh"
 
+  // +test=<name> runs one test, named as its task without the test_ prefix
   initial begin
     int unsigned seed;
+    string selected;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", selected)) selected = "all";
     void'($urandom(seed));
     cycle        = 0;
     tests_passed = 0;
@@ -457,24 +465,28 @@ module smie_wrv_tb;
     fq_model_on  = 1'b0;
     mac_model_on = 1'b0;
 
-    test_write_to_queue();
-    test_init_line();
-    test_merge_by_strobe();
-    test_merge_backpressure();
-    test_pwrite_refusal();
-    test_refused_writes();
-    test_write_random();
-    test_read_bypass_latency();
-    test_read_order_hold();
-    test_read_verdicts();
-    test_refused_reads();
-    test_read_random_release();
-    test_fault_filing();
-    test_faultq_two_filings();
-    test_faultq_overflow();
-    test_faultq_random();
-    test_faultq_drop_saturation();
+    if (selected == "all" || selected == "write_to_queue") test_write_to_queue();
+    if (selected == "all" || selected == "init_line") test_init_line();
+    if (selected == "all" || selected == "merge_by_strobe") test_merge_by_strobe();
+    if (selected == "all" || selected == "merge_backpressure") test_merge_backpressure();
+    if (selected == "all" || selected == "pwrite_refusal") test_pwrite_refusal();
+    if (selected == "all" || selected == "refused_writes") test_refused_writes();
+    if (selected == "all" || selected == "write_random") test_write_random();
+    if (selected == "all" || selected == "read_bypass_latency") test_read_bypass_latency();
+    if (selected == "all" || selected == "read_order_hold") test_read_order_hold();
+    if (selected == "all" || selected == "read_verdicts") test_read_verdicts();
+    if (selected == "all" || selected == "refused_reads") test_refused_reads();
+    if (selected == "all" || selected == "read_random_release") test_read_random_release();
+    if (selected == "all" || selected == "fault_filing") test_fault_filing();
+    if (selected == "all" || selected == "faultq_two_filings") test_faultq_two_filings();
+    if (selected == "all" || selected == "faultq_overflow") test_faultq_overflow();
+    if (selected == "all" || selected == "faultq_random") test_faultq_random();
+    if (selected == "all" || selected == "faultq_drop_saturation") test_faultq_drop_saturation();
 
+    if (tests_passed + tests_failed == 0) begin
+      $display("FAIL %s: no such test", selected);
+      tests_failed = 1;
+    end
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
       $fatal(1, "unit tests failed");
