@@ -36,13 +36,15 @@ DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial
 
 .PHONY: tb-build test-top
 
-# warnings do not stop the test build, because the lint target owns them
-$(DV_BUILD)/%/smie_tb: $(DV_SRCS)
+# Warnings do not stop the test build, because the lint target owns them. The model carries the
+# coverage counters, so that the test runs are also the coverage runs
+$(DV_BUILD)/%/smie_tb: $(DV_SRCS) $(COV_VLT)
 	@mkdir -p $(DV_BUILD)/$*
-	verilator --binary --timing --assert -j $(JOBS) $(VERILATOR_TOP_CXX) \
+	@$(call cpu_time,test-top) $(VERILATE) --assert $(VERILATOR_TOP_CXX) \
 	  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps \
-	  -f $(DV_RTL_F) $(DV_CHK_ARGS) -Idv/tb -f $(DV_TB_F) --top-module smie_tb_top $(PARAMS_$*) \
-	  --Mdir $(DV_BUILD)/$*/obj -o ../smie_tb
+	  $(COV_FLAGS) -f $(DV_RTL_F) $(DV_CHK_ARGS) -Idv/tb -f $(DV_TB_F) --top-module smie_tb_top \
+	  $(PARAMS_$*) --Mdir $(DV_BUILD)/$*/obj -o ../smie_tb
+	@+$(call cpu_time,test-top) $(call model_cxx,$(DV_BUILD)/$*/obj,smie_tb_top,$(MODEL_CXX_FAST))
 
 tb-build: $(DV_BUILD)/default/smie_tb $(DV_BUILD)/minimal/smie_tb
 
@@ -51,7 +53,7 @@ tb-build: $(DV_BUILD)/default/smie_tb $(DV_BUILD)/minimal/smie_tb
 search-w3-top: $(DV_BUILD)/default/smie_tb
 	@mkdir -p $(DV_BUILD)/logs
 	$(DV_BUILD)/default/smie_tb +TEST=top_search_w3_time +SEED=97 +verilator+seed+97 \
-	  +verilator+rand+reset+2 | tee $(DV_BUILD)/logs/search_w3.log
+	  +verilator+rand+reset+2 +verilator+coverage+file+/dev/null | tee $(DV_BUILD)/logs/search_w3.log
 	@grep -q "^PASS top_search_w3_time" $(DV_BUILD)/logs/search_w3.log
 
 # the initializer and scrubber tests on the default build, the test of their planted faults. The
@@ -66,7 +68,7 @@ test-maint: $(DV_BUILD)/default/smie_tb
 	@for t in $(DV_TESTS_MAINT); do \
 	  name=$${t%%:*}; seed=$${t##*:}; log=$(DV_BUILD)/logs/maint_$$name.log; \
 	  $(DV_BUILD)/default/smie_tb +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 >$$log 2>&1; \
+	    +verilator+rand+reset+2 +verilator+coverage+file+/dev/null >$$log 2>&1; \
 	  if grep -q "^PASS $$name" $$log; then echo "PASS $$name"; \
 	  else echo "FAIL $$name (log $$log)"; break; fi; \
 	done | tee $(DV_BUILD)/logs/maint_summary.txt
@@ -86,27 +88,52 @@ DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_tim
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
 
-test-top: tb-build
-	@mkdir -p $(DV_BUILD)/logs
-	@rm -f $(DV_BUILD)/logs/*.log
+# configuration, test and seed of every run, in the order they start
+.PHONY: test-top-list test-top-prepare test-top-report
+test-top-list:
+	@for t in $(DV_TESTS_FIRST); do echo "default $${t%%:*} $${t##*:}"; done
+	@for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done
+	@for t in $(DV_TESTS_REST); do echo "default $${t%%:*} $${t##*:}"; done
+
+# the known failing tests, and no log or result left from an earlier run
+test-top-prepare:
+	@mkdir -p $(DV_BUILD)/logs $(COV_DATA)
+	@rm -f $(DV_BUILD)/logs/*.log $(DV_BUILD)/logs/*.result $(COV_DATA)/default_*.dat \
+	  $(COV_DATA)/minimal_*.dat
 	@awk '/^\[/ { section = $$0; next } section == "[failing]" && NF >= 2 { print }' \
 	  $(wildcard $(DV_KNOWN)) /dev/null >$(DV_BUILD)/logs/known.txt
-	@( for t in $(DV_TESTS_FIRST); do echo "default $${t%%:*} $${t##*:}"; done; \
-	   for t in $(DV_TESTS_MINIMAL); do echo "minimal $${t%%:*} $${t##*:}"; done; \
-	   for t in $(DV_TESTS_REST); do echo "default $${t%%:*} $${t##*:}"; done ) | \
-	  xargs -P $(JOBS) -L 1 sh -c 'log=$(DV_BUILD)/logs/$$0_$$1.log; \
-	    $(DV_BUILD)/$$0/smie_tb +TEST=$$1 +SEED=$$2 +verilator+seed+$$2 \
-	      +verilator+rand+reset+2 >$$log 2>&1; \
-	    known=$$(grep -m 1 "^$$1 $$0 " $(DV_BUILD)/logs/known.txt); \
-	    if grep -q "^PASS $$1" $$log; then \
-	      if [ -n "$$known" ]; then echo "fixed, remove from known issues: $$1 $$0"; \
-	      else echo "PASS $$0 $$1"; fi; \
-	    elif [ -n "$$known" ]; then echo "known issue: $$1 $$0: $${known#$$1 $$0 } (log $$log)"; \
-	    else echo "FAIL $$0 $$1 (log $$log)"; fi; \
-	    grep -h "^$$1:\|^top_[a-z_0-9]*:" $$log | sed "s/^/  /"; true' | tee $(DV_BUILD)/logs/summary.txt
+
+# one test: its log, its result lines beside the log, and its coverage counters
+DV_RUN = scripts/run_top_test.sh $(DV_BUILD) $(COV_DATA)
+
+# the result lines of every test in list order, then the totals
+test-top-report:
+	@$(MAKE) -s test-top-list | while read cfg name seed; do \
+	  cat $(DV_BUILD)/logs/$${cfg}_$$name.result 2>/dev/null || echo "FAIL $$cfg $$name (not run)"; \
+	done >$(DV_BUILD)/logs/summary.txt
 	@pass=$$(grep -c '^PASS\|^fixed, remove' $(DV_BUILD)/logs/summary.txt); \
 	  fail=$$(grep -c '^FAIL' $(DV_BUILD)/logs/summary.txt); \
 	  known=$$(grep -c '^known issue:' $(DV_BUILD)/logs/summary.txt); \
 	  fixed=$$(grep -c '^fixed, remove' $(DV_BUILD)/logs/summary.txt); \
+	  cat $(DV_BUILD)/logs/summary.txt; \
 	  echo "$$known known issues failed, $$fixed listed tests passed"; \
 	  echo "$$pass passed, $$fail failed"; test $$fail -eq 0 && test $$fixed -eq 0
+
+test-top: tb-build test-top-prepare
+	@$(MAKE) -s test-top-list | xargs -P $(JOBS) -L 1 $(DV_RUN)
+	@$(MAKE) -s test-top-report
+
+# one test of the default build, for planted faults (ONE_TEST, ONE_SEED). The testbench stops a
+# test after 50 errors or at its cycle watchdog
+.PHONY: test-maint-build test-maint-one test-maint-list
+test-maint-build: $(DV_BUILD)/default/smie_tb
+
+test-maint-one: $(DV_BUILD)/default/smie_tb
+	@mkdir -p $(DV_BUILD)/logs
+	@$(DV_BUILD)/default/smie_tb +TEST=$(ONE_TEST) +SEED=$(ONE_SEED) +verilator+seed+$(ONE_SEED) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+/dev/null \
+	  | tee $(DV_BUILD)/logs/one_$(ONE_TEST)_$(ONE_SEED).log; \
+	  grep -q "^PASS $(ONE_TEST)$$" $(DV_BUILD)/logs/one_$(ONE_TEST)_$(ONE_SEED).log
+
+test-maint-list:
+	@for t in $(DV_TESTS_MAINT); do echo "$${t%%:*} $${t##*:}"; done

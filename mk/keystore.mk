@@ -27,26 +27,27 @@ KEYSTORE_TBS := \
 KEYSTORE_NAMES := $(foreach tb,$(KEYSTORE_TBS),$(word 1,$(subst :, ,$(tb))))
 
 # the testbenches are not held to the rtl lint rules
-KEYSTORE_VFLAGS := --binary --timing --assert -j $(JOBS) $(VERILATOR_SHORT_CXX) \
-  --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style
+KEYSTORE_VFLAGS = --assert $(VERILATOR_SHORT_CXX) --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style $(COV_FLAGS)
 
 define keystore_tb_rule
-$(KEYSTORE_BUILD)/$(1)/V$(1): dv/unit/keystore/$(2).sv $(KEYSTORE_RTL) mk/keystore.mk
+$(KEYSTORE_BUILD)/$(1)/V$(1): dv/unit/keystore/$(2).sv $(KEYSTORE_RTL) mk/keystore.mk $(COV_VLT)
 	@mkdir -p $(KEYSTORE_BUILD)/$(1)
-	$(VERILATOR) $(KEYSTORE_VFLAGS) --Mdir $(KEYSTORE_BUILD)/$(1) --top-module $(2) $(3) \
-	  -o V$(1) $(KEYSTORE_RTL) dv/unit/keystore/$(2).sv
+	@$(call cpu_time,test-keystore) $(VERILATE) $(KEYSTORE_VFLAGS) --Mdir $(KEYSTORE_BUILD)/$(1) \
+	  --top-module $(2) $(3) -o V$(1) $(KEYSTORE_RTL) dv/unit/keystore/$(2).sv
+	@+$(call cpu_time,test-keystore) $(call model_cxx,$(KEYSTORE_BUILD)/$(1),$(2),$(MODEL_CXX_SHORT))
 endef
 
 $(foreach tb,$(KEYSTORE_TBS),$(eval $(call keystore_tb_rule,$(word 1,$(subst :, ,$(tb))),$(word 2,$(subst :, ,$(tb))),$(word 3,$(subst :, ,$(tb))))))
 
 .PHONY: test-keystore
 test-keystore: $(foreach tb,$(KEYSTORE_NAMES),$(KEYSTORE_BUILD)/$(tb)/V$(tb))
+	@mkdir -p $(COV_DATA)
 	@status=0; pass=0; fail=0; \
 	for tb in $(KEYSTORE_NAMES); do \
 	  log=$(KEYSTORE_BUILD)/$$tb.log; \
 	  $(KEYSTORE_BUILD)/$$tb/V$$tb +verilator+rand+reset+2 +verilator+seed+$(KEYSTORE_SEED) \
-	    >$$log 2>&1 || status=1; \
+	    $(call cov_file,$$tb) >$$log 2>&1 || status=1; \
 	  cat $$log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail + 1)); status=1; \
@@ -54,3 +55,14 @@ test-keystore: $(foreach tb,$(KEYSTORE_NAMES),$(KEYSTORE_BUILD)/$(tb)/V$(tb))
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$status -eq 0 ] && [ $$fail -eq 0 ]
+
+# one testbench (ONE_TEST, one of KEYSTORE_NAMES) on one seed, ending at its first failing check
+.PHONY: test-keystore-build test-keystore-one test-keystore-list
+test-keystore-build: $(foreach tb,$(or $(ONE_TEST),$(KEYSTORE_NAMES)),$(KEYSTORE_BUILD)/$(tb)/V$(tb))
+
+test-keystore-one: $(KEYSTORE_BUILD)/$(ONE_TEST)/V$(ONE_TEST)
+	@$(KEYSTORE_BUILD)/$(ONE_TEST)/V$(ONE_TEST) +verilator+rand+reset+2 +verilator+seed+$(ONE_SEED) \
+	  +stop_at_failure +verilator+coverage+file+/dev/null
+
+test-keystore-list:
+	@for tb in $(KEYSTORE_NAMES); do echo "$$tb $(KEYSTORE_SEED)"; done

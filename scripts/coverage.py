@@ -1,13 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
 import glob
 import os
 import re
 import subprocess
 import sys
-import time
 
 TARGET_PERCENT = 90.0
 DESIGN_FILE = re.compile(r"^rtl/[^/]+\.sv$")
@@ -17,95 +15,14 @@ POINT_KINDS = ("block", "if", "else", "elsif", "case", "cond_then", "cond_else")
 BRANCH_LINE_KINDS = ("if", "else", "elsif", "case")
 
 
-# one run a line: name, model, arguments
+# the names of the runs of make test that write counters, one a line
 def read_runs(path):
-    runs = []
     with open(path) as handle:
-        for text in handle:
-            fields = text.split()
-            if fields:
-                runs.append((fields[0], fields[1], fields[2:]))
-    names = [name for name, _, _ in runs]
+        names = [text.split()[0] for text in handle if text.split()]
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
         sys.exit("coverage: run names given twice: " + " ".join(duplicates))
-    return runs
-
-
-# tests of the failing section of the known issues, as (test, configuration)
-def read_known_failing(path):
-    known = set()
-    section = ""
-    with open(path) as handle:
-        for text in handle:
-            fields = text.split()
-            if text.startswith("["):
-                section = text.strip()
-            elif section == "[failing]" and len(fields) >= 2:
-                known.add((fields[0], fields[1]))
-    return known
-
-
-def run_one(run, build):
-    name, model, arguments = run
-    data = os.path.join(build, "dat", name + ".dat")
-    log = os.path.join(build, "logs", name + ".log")
-    command = [model] + arguments + ["+verilator+coverage+file+" + data]
-    start = time.monotonic()
-    with open(log, "w") as output:
-        try:
-            code = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT).returncode
-        except OSError as error:
-            output.write(f"{error}\n")
-            code = "not started"
-    return name, code, time.monotonic() - start, data, log
-
-
-# a top-level test passes with its PASS line, as in the test target
-def top_test_passed(run, log, known):
-    name, _, arguments = run
-    tests = [argument[len("+TEST="):] for argument in arguments if argument.startswith("+TEST=")]
-    if not tests or (tests[0], name.split("_", 1)[0]) in known:
-        return True
-    with open(log, errors="replace") as handle:
-        return any(line.split()[:2] == ["PASS", tests[0]] for line in handle)
-
-
-def run_all(runs, build, jobs, known):
-    for folder in ("dat", "logs"):
-        os.makedirs(os.path.join(build, folder), exist_ok=True)
-    for entry in os.listdir(os.path.join(build, "dat")):
-        os.remove(os.path.join(build, "dat", entry))
-
-    # longest runs first, by the times of the previous run
-    times_path = os.path.join(build, "run_times.txt")
-    last_time = {}
-    if os.path.exists(times_path):
-        with open(times_path) as handle:
-            for text in handle:
-                name, seconds = text.split()
-                last_time[name] = float(seconds)
-    ordered = sorted(runs, key=lambda run: -last_time.get(run[0], 1.0e9))
-
-    problems = []
-    data_files = []
-    took = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = pool.map(lambda run: run_one(run, build), ordered)
-        for run, (name, code, seconds, data, log) in zip(ordered, results):
-            took[name] = seconds
-            if code != 0:
-                problems.append(f"run {name} failed with exit code {code} (log {log})")
-            elif not os.path.exists(data):
-                problems.append(f"run {name} wrote no coverage data (log {log})")
-            else:
-                data_files.append(data)
-                if not top_test_passed(run, log, known):
-                    problems.append(f"run {name} did not pass its test (log {log})")
-    with open(times_path, "w") as handle:
-        for name in sorted(took):
-            handle.write(f"{name} {took[name]:.1f}\n")
-    return sorted(data_files), problems
+    return names
 
 
 def merge(data_files, build):
@@ -305,32 +222,21 @@ def report(points, point_lines, waivers, cover_names):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--runs", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--testplan", required=True)
-    parser.add_argument("--known", required=True)
-    parser.add_argument("--report-only", action="store_true",
-                        help="report the data of the last runs without running them again")
     options = parser.parse_args()
 
-    start = time.monotonic()
-    runs = read_runs(options.runs)
+    # the counters of every run of the last make test, none missing
     problems = []
-    if options.report_only:
-        data_files = []
-        for name, _, _ in runs:
-            data = os.path.join(options.build, "dat", name + ".dat")
-            if os.path.exists(data):
-                data_files.append(data)
-            else:
-                problems.append(f"run {name} has no coverage data")
-    else:
-        data_files, problems = run_all(runs, options.build, max(1, options.jobs),
-                                       read_known_failing(options.known))
-        times = os.times()
-        print(f"coverage runs: {len(runs)} runs, {time.monotonic() - start:.0f} s wall, "
-              f"{times.children_user + times.children_system:.0f} s cpu")
+    data_files = []
+    for name in read_runs(options.runs):
+        data = os.path.join(options.build, "dat", name + ".dat")
+        if os.path.exists(data):
+            data_files.append(data)
+        else:
+            problems.append(f"run {name} has no coverage data, run make test first")
+    print(f"coverage: {len(data_files)} runs of make test")
 
     if data_files:
         points, point_lines, unparsed = parse_data(merge(data_files, options.build))
