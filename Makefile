@@ -70,7 +70,7 @@ print-%:
 	@echo $($*)
 
 mutants:
-	@scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	@scripts/mutants.py run --build $(BUILD)/mutants --clean-build $(BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

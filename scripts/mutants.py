@@ -5,22 +5,30 @@ draw: picks RTL lines with shuf and a fault for each from a fixed operator
 list, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
 table are kept, so later draws only add rows.
 
-run: applies every row whose unit is enabled to a copy of the tree and runs
-the row's test there. The row is killed when that test fails (a testbench
-cycle watchdog counts as a failure); a build error is reported separately
-and never counts as a kill.
+run: applies every row whose unit is enabled to a copy of the tree, builds the
+model of the row's suite there and runs the row's one test on it with the
+row's seed, ending at the first failing check. The row is killed when that
+test fails (a testbench cycle watchdog counts as a failure). A build error, a
+missing test or a wall-clock time-out never counts as a kill.
+
+discover: runs each row once against every test of its suite, one test at a
+time in the order of the full run, stops at the first that kills it and
+writes that test and its seed into the table.
 """
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
 
 TABLE = "dv/mutants/mutants.tsv"
-HEADER = ["id", "file", "line", "class", "old", "new", "test", "ci", "note"]
+HEADER = ["id", "file", "line", "class", "old", "new", "suite", "test", "seed", "ci", "note"]
 
 # fixed operator list, tried in this order on the drawn line
 OPERATORS = [
@@ -116,9 +124,14 @@ def read_table():
         return []
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
-    rows = [dict(zip(HEADER, line.split("\t"))) for line in lines[1:]]
+    header = lines[0].split("\t")
+    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:]]
     for row in rows:
-        row.setdefault("note", "")
+        # the suite column was called test before each row named its own test
+        if "suite" not in header:
+            row["suite"] = row.pop("test")
+        for key in HEADER:
+            row.setdefault(key, "")
     return rows
 
 
@@ -152,7 +165,8 @@ def draw(args):
                 new = code[:match.start()] + replacement + code[match.end():]
                 break
         rows.append({"id": "M%02d" % next_id, "file": path, "line": number, "class": kind,
-                     "old": code.strip(), "new": new.strip(), "test": unit_of(path), "ci": "no", "note": ""})
+                     "old": code.strip(), "new": new.strip(), "suite": unit_of(path), "test": "", "seed": "",
+                     "ci": "no", "note": ""})
         next_id += 1
     write_table(rows)
     print("table has %d rows" % len(rows))
@@ -174,34 +188,181 @@ def apply(row, root):
     return True
 
 
-def run_one(row, build, make_jobs):
+# a failing check, an assertion, a fatal stop or a cycle watchdog of the testbench
+KILL_LINE = re.compile(r"^(FAIL|ERROR)\b|Assertion failed|Verilog \$stop|stopped at the|\$fatal|watchdog|no progress", re.M)
+NO_TEST = re.compile(r"no such test")
+
+
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def make(target, work, variables, timeout, jobs=1, build=None):
+    """Runs one make target of the copy; returns exit code (None on time-out), log and cpu seconds."""
+    command = ["make", "-s", "-j%d" % jobs, target, "BUILD=" + (build or os.path.join(work, "build"))]
+    command += ["%s=%s" % item for item in variables.items()]
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    timer = threading.Timer(timeout, stop_group, (process.pid,))
+    timer.start()
+    log = process.stdout.read()
+    process.stdout.close()
+
+    # wait4 gives the processor time of the make and everything it ran
+    _, status, usage = os.wait4(process.pid, 0)
+    timed_out = not timer.is_alive()
+    timer.cancel()
+    code = None if timed_out else os.waitstatus_to_exitcode(status)
+    return code, log, usage.ru_utime + usage.ru_stime
+
+
+def one_test(row, work, test, seed, timeout, build=None):
+    """Verdict of one test on the built copy: killed, survived, no test, timed out or no verdict."""
+    code, log, seconds = make(row["suite"] + "-one", work, {"ONE_TEST": test, "ONE_SEED": seed}, timeout,
+                              build=build)
+    if code is None:
+        verdict = "timed out"
+    elif NO_TEST.search(log):
+        verdict = "no test"
+    elif code == 0:
+        verdict = "survived"
+    elif KILL_LINE.search(log):
+        verdict = "killed"
+    else:
+        verdict = "no verdict"
+    return verdict, log, seconds
+
+
+def prepare(row, build, make_jobs, timeout):
+    """Copies the tree, applies the fault and builds the suite's model; returns work, verdict, log, cpu."""
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     if not apply(row, work):
-        return row, "gone", "", 0.0
-    command = ["make", "-s", row["test"], "BUILD=" + os.path.join(work, "build"), "JOBS=%d" % make_jobs]
-    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    log = process.stdout.read()
-    process.stdout.close()
+        return work, "gone", "", 0.0
+    test = row["test"] if row["test"] not in ("", "all") else ""
+    code, log, seconds = make(row["suite"] + "-build", work, {"ONE_TEST": test}, timeout, make_jobs)
+    if code != 0:
+        return work, "no build", log, seconds
+    return work, "", log, seconds
 
-    # wait4 gives the processor time of this row's make and everything it ran
-    _, status, usage = os.wait4(process.pid, 0)
-    returncode = os.waitstatus_to_exitcode(status)
-    seconds = usage.ru_utime + usage.ru_stime
+
+def run_one(row, build, make_jobs, timeout):
+    work, verdict, log, seconds = prepare(row, build, make_jobs, timeout)
+    if not verdict:
+        if not row["test"]:
+            verdict, log = "no test", "the row names no test"
+        else:
+            # a row named "all" runs the suite's full run on every seed given
+            for seed in row["seed"].split() or [""]:
+                verdict, log, run_seconds = one_test(row, work, row["test"], seed, timeout)
+                seconds += run_seconds
+                if verdict != "survived":
+                    break
     shutil.rmtree(work, ignore_errors=True)
-    ran = re.search(r"[0-9]+ passed, [0-9]+ failed|Assertion failed|\$fatal|^FAIL|ERROR|watchdog", log, re.M)
-    if returncode == 0:
-        return row, "survived", log, seconds
-    if not ran:
-        return row, "no build", log, seconds
-    return row, "killed", log, seconds
+    return row, verdict, log, seconds
 
 
-def run(args):
+def clean_runs(pairs, args):
+    """Runs each (suite, test, seed) on the models of the unchanged tree in args.clean_build.
+
+    A test that fails there cannot show that a fault is caught. Returns the verdicts and the cpu seconds."""
+    seconds = 0.0
+    for suite in sorted({suite for suite, _, _ in pairs}):
+        code, log, build_seconds = make(suite + "-build", ".", {}, args.timeout, args.jobs, args.clean_build)
+        seconds += build_seconds
+        if code != 0:
+            print(log[-2000:])
+            sys.exit("mutants: the unchanged tree does not build %s" % suite)
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pair: pool.submit(one_test, {"suite": pair[0]}, ".", pair[1], pair[2], args.timeout,
+                                     args.clean_build) for pair in sorted(pairs)}
+        for pair, future in futures.items():
+            verdicts[pair], _, run_seconds = future.result()
+            seconds += run_seconds
+    return verdicts, seconds
+
+
+def suite_tests(suite):
+    out = subprocess.run(["make", "-s", suite + "-list"], capture_output=True, text=True, check=True).stdout
+    return [tuple(line.split()) for line in out.splitlines() if line.strip()]
+
+
+def discover_one(row, build, make_jobs, timeout, usable):
+    work, verdict, log, build_seconds = prepare(row, build, make_jobs, timeout)
+    found = ("", "")
+    tried = 0
+    run_seconds = kill_seconds = 0.0
+    if not verdict:
+        verdict = "survived"
+        for test, seed in usable[row["suite"]]:
+            tried += 1
+            result, log, seconds = one_test(row, work, test, seed, timeout)
+            run_seconds += seconds
+            if result == "killed":
+                verdict, found, kill_seconds = result, (test, seed), seconds
+                break
+            if result != "survived":
+                verdict = "%s (%s)" % (result, test)
+                break
+    shutil.rmtree(work, ignore_errors=True)
+    return row, verdict, found, tried, log, (build_seconds, run_seconds, kill_seconds)
+
+
+def selected_rows(args):
     rows = [row for row in read_table() if args.all or row["ci"] == "yes"]
     if args.rows:
         rows = [row for row in rows if row["id"] in args.rows.split(",")]
+    return rows
+
+
+def start_order(rows):
+    # a row that runs a whole suite starts before the rows of one test
+    rank = {test: index for index, test in enumerate(TEST_ORDER)}
+    return sorted(rows, key=lambda row: (row["test"] != "all", rank.get(row["suite"], -1)))
+
+
+def discover(args):
+    table = read_table()
+    rows = [row for row in selected_rows(args) if not row["note"].startswith("equivalent")
+            and (args.redo or not row["test"])]
+    os.makedirs(args.build, exist_ok=True)
+
+    # only tests that pass alone on the unchanged tree can name a row
+    tests = {suite: suite_tests(suite) for suite in {row["suite"] for row in rows}}
+    verdicts, _ = clean_runs({(suite, test, seed) for suite in tests for test, seed in tests[suite]}, args)
+    usable = {}
+    for suite in tests:
+        usable[suite] = [(test, seed) for test, seed in tests[suite] if verdicts[(suite, test, seed)] == "survived"]
+        for test, seed in tests[suite]:
+            if verdicts[(suite, test, seed)] != "survived":
+                print("%s %s %s fails alone on the unchanged tree (%s), not used" % (
+                    suite, test, seed, verdicts[(suite, test, seed)]), flush=True)
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(discover_one, row, args.build, args.make_jobs or 1, args.timeout, usable)
+                   for row in start_order(rows)]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, (test, seed), tried, log, (build_seconds, run_seconds, kill_seconds) = future.result()
+            with lock:
+                for entry in table:
+                    if entry["id"] == row["id"] and verdict == "killed":
+                        entry["test"], entry["seed"] = test, seed
+                write_table(table)
+            print("%s %-10s %-13s %-24s %-4s after %2d tests, build %4.0f s, tests %5.0f s, killing test %4.0f s"
+                  % (row["id"], verdict, row["suite"], test, seed, tried, build_seconds, run_seconds,
+                     kill_seconds), flush=True)
+            if verdict != "killed" and args.verbose:
+                print(log[-2000:])
+    return 0
+
+
+def run(args):
+    rows = selected_rows(args)
     if not rows:
         print("no mutant rows enabled")
         print("0 passed, 1 failed")
@@ -212,19 +373,45 @@ def run(args):
     for row in proved:
         print("%s %s" % (row["id"], row["note"]))
     os.makedirs(args.build, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "no build": 0, "gone": 0}
+    counts = collections.Counter()
     known = fixed = 0
-    total_seconds = 0.0
-    rank = {test: index for index, test in enumerate(TEST_ORDER)}
-    start_order = sorted(rows, key=lambda row: rank.get(row["test"], -1))
+
+    # A named test must pass on the unchanged tree, or its failure would not show that the fault is
+    # caught. Rows of a test that fails there count as failed.
+    pairs = {(row["suite"], row["test"], seed) for row in rows if row["test"] not in ("", "all")
+             for seed in row["seed"].split()}
+    clean, total_seconds = clean_runs(pairs, args)
+    print("mutants: %d named tests on the unchanged tree, %.0f processor seconds" % (len(pairs), total_seconds))
+    broken = {pair for pair, verdict in clean.items() if verdict != "survived"}
+
+    # Rows start longest first. Each row's build takes one compile job while more rows wait than
+    # there are workers, and a share of the workers towards the end.
+    order = start_order(rows)
+    started = [0]
+    lock = threading.Lock()
+
+    def start(row):
+        with lock:
+            waiting = len(order) - started[0]
+            started[0] += 1
+        make_jobs = args.make_jobs or max(1, args.jobs // max(1, waiting))
+        return run_one(row, args.build, make_jobs, args.timeout)
+
+    def bad(row):
+        return any((row["suite"], row["test"], seed) in broken for seed in row["seed"].split())
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.build, args.make_jobs) for row in start_order]
+        futures = [pool.submit(start, row) for row in order if not bad(row)]
         results = {future.result()[0]["id"]: future.result() for future in futures}
+    for row in order:
+        if bad(row):
+            results[row["id"]] = (row, "bad test", "%s fails on the unchanged tree" % row["test"], 0.0)
     for row, verdict, log, seconds in (results[row["id"]] for row in rows):
         total_seconds += seconds
         listed = row["note"].startswith("known") or row["note"].startswith("waived")
-        print("%s %-8s %-13s %5.0f s  %s:%s  %s -> %s" % (row["id"], verdict, row["test"], seconds,
-                                                       row["file"], row["line"], row["old"], row["new"]))
+        print("%s %-10s %-13s %-24s %-4s %5.0f s  %s:%s  %s -> %s" % (
+            row["id"], verdict, row["suite"], row["test"], row["seed"], seconds, row["file"], row["line"],
+            row["old"], row["new"]))
         if listed and verdict == "survived":
             print("known issue: %s survives, %s" % (row["id"], row["note"]))
             known += 1
@@ -234,12 +421,14 @@ def run(args):
             fixed += 1
             continue
         counts[verdict] += 1
-        if verdict in ("survived", "no build") and args.verbose:
+        if verdict != "killed" and args.verbose:
             print(log[-2000:])
     print("mutants: %d killed, %d proved equivalent, %d known survivors, %d survived, %d did not build, "
-          "%d lines gone" % (counts["killed"], len(proved), known, counts["survived"], counts["no build"],
-                             counts["gone"]))
-    failed = counts["survived"] + counts["no build"] + counts["gone"] + fixed
+          "%d lines gone, %d without a test, %d with a test that fails unchanged, %d timed out, "
+          "%d without a verdict" % (
+              counts["killed"], len(proved), known, counts["survived"], counts["no build"], counts["gone"],
+              counts["no test"], counts["bad test"], counts["timed out"], counts["no verdict"]))
+    failed = sum(counts.values()) - counts["killed"] + fixed
     print("mutants: %.0f processor seconds" % total_seconds)
     print("%d passed, %d failed" % (counts["killed"], failed))
     return 0 if failed == 0 else 1
@@ -252,15 +441,23 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="stade-mie")
     draw_parser.add_argument("--units", default="", help="comma-separated file prefixes to draw from")
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--all", action="store_true")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows run at once")
-    run_parser.add_argument("--make-jobs", type=int, default=2, help="compile jobs of each row")
-    run_parser.add_argument("--verbose", action="store_true")
-    run_parser.add_argument("--rows", default="", help="comma-separated row ids")
+    for name in ("run", "discover"):
+        run_parser = sub.add_parser(name)
+        run_parser.add_argument("--build", default="build/mutants")
+        run_parser.add_argument("--all", action="store_true")
+        run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                                help="rows run at once")
+        run_parser.add_argument("--make-jobs", type=int, default=0,
+                                help="compile jobs of each row, by default shared out by the rows waiting")
+        run_parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per build or test")
+        run_parser.add_argument("--clean-build", default="build",
+                                help="build folder of the unchanged tree, where the named tests must pass")
+        run_parser.add_argument("--verbose", action="store_true")
+        run_parser.add_argument("--rows", default="", help="comma-separated row ids")
+        if name == "discover":
+            run_parser.add_argument("--redo", action="store_true", help="also rows that name a test")
     args = parser.parse_args()
-    return draw(args) if args.cmd == "draw" else run(args)
+    return {"draw": draw, "run": run, "discover": discover}[args.cmd](args)
 
 
 if __name__ == "__main__":
