@@ -665,13 +665,15 @@ after 300 seconds.
 Coverage
 --------
 
-``make coverage`` measures the design files ``rtl/*.sv`` over the tests of
-``make test``. It builds both top-level configurations and every unit
-testbench again with Verilator's line and user coverage counters
-(``--coverage-line --coverage-user``) in ``$(BUILD)/cov``, runs each test with
-the seed that ``make test`` gives it, merges the counters of all runs with
-``verilator_coverage`` and reports every file and the totals. The testbenches and the checkers under
+``make coverage`` measures the design files ``rtl/*.sv`` over the runs of the
+last ``make test``. Every test model is built once, with Verilator's line and
+user coverage counters (``--coverage-line --coverage-user``), and every run of
+``make test`` writes its counters to ``$(BUILD)/cov/dat/<run>.dat``. The target
+runs no test. It merges the counters of all runs with ``verilator_coverage``
+and reports every file and the totals. The testbenches and the checkers under
 ``rtl/chk`` are built without line counters and keep only their cover points.
+Runs made for other purposes, such as the planted faults and ``search-w3``,
+write their counters to ``/dev/null``.
 
 Verilator places a counter on each block of procedural statements and on each
 arm of a decision. Counters at the same source position are added up over
@@ -690,11 +692,10 @@ them as follows:
   of a ``case`` (``default`` included) and the arms of an ``if`` and
   ``else if`` chain. Plain blocks such as an ``always`` body are not branches.
 
-The target fails when lines or branches are below 90% in total, when a run
-fails or leaves no coverage data, when a top-level test does not pass unless it
-is listed as failing in ``dv/known_issues.txt``, when a line of the merged data
-cannot be read, when a waiver no longer applies, or when a cover point below is
-missing from the data or never hit. It prints every file's figures, the
+The target fails when lines or branches are below 90% in total, when a run of
+``make test`` left no coverage data, when a line of the merged data cannot be
+read, when a waiver no longer applies, or when a cover point below is missing
+from the data or never hit. A failing test fails ``make test``. It prints every file's figures, the
 counters still missed and one summary line per measure.
 
 ``dv/coverage_waivers.txt`` lists each excluded range with the text its first
@@ -723,9 +724,26 @@ translation of the registers are written that way.
      - 30 of 30 hit
      - Every one hit
 
-The runs take about 10 CPU minutes and building the models from empty caches
-about 35. With ``JOBS=3`` on an 8-core machine shared with other work, the
-target took 37 minutes from empty caches and 5 minutes with the models built.
+The counters change no result of a top-level test or of the unit testbenches
+other than the search. Verilator draws the random initial value of each
+variable from a hash of its name, so the values do not depend on what else a
+build holds, and the testbenches carry no counters. The logs of all 97
+top-level runs and of the crypto, key store, ingress, op table and write path
+testbenches are the same with and without counters, figures included. The
+search testbench draws its random numbers in another order when the model has
+counters: its weight-2 job took 132,043 cycles instead of 132,045, with the
+same 544 checks passing. Its test model is therefore built without counters,
+and ``make coverage`` builds a second search model with them and runs the
+search suite once more.
+
+The counters make the top-level model about 1.6 times slower, which the shared
+build more than repays. Measured in ``make test`` on three cores of a shared
+machine, building every model with counters took 2,400 processor seconds and
+the runs 890, of which the 97 top-level runs took 757 (461 without counters).
+A second set of models and runs for coverage alone, as before, took about 35
+processor minutes to build and 10 to run. ``make coverage`` now takes about 3
+processor minutes, nearly all of it the search model, and 5 seconds to merge
+and report.
 
 Cover points
 ~~~~~~~~~~~~
@@ -830,6 +848,126 @@ target fails when one of them is missing from the data or never hit.
    * - ``cov_correct_shared``
      - ``smie_search_chk``
      - Two or more ``correct`` jobs are running at once
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds the planted faults, one a row. A row names the
+file and line, the old and the new text, the suite whose model the fault is
+built into (``suite``), the one test of that suite that catches it (``test``)
+and the seed of that test (``seed``). Rows are only ever added. A row leaves the
+table only when its copy does not build or its line is gone.
+
+``make mutants`` (``scripts/mutants.py run``) copies the tree once per row,
+puts the new text in place of the old in the copy and builds the suite's model
+there. ccache supplies the objects of every file the fault leaves unchanged,
+because the copy is compiled with the options of ``make test``. The row's test
+then runs alone on that model with its seed. A unit testbench is given
+``+stop_at_failure`` and ends at its first failing check. A top-level test ends
+at 50 errors or at its cycle watchdog. Each row gets one line with its verdict
+and processor time, and the target ends with the totals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Verdict
+     - When
+     - Result
+   * - killed
+     - The test failed a check, an assertion or its cycle watchdog
+     - Passes
+   * - survived
+     - The test passed
+     - Fails, unless the note waives the row
+   * - no build
+     - The copy did not build
+     - Fails
+   * - gone
+     - The old text is no longer in the file
+     - Fails
+   * - no test
+     - The row names no test, or the testbench does not know the name
+     - Fails
+   * - timed out
+     - The build or the test took more than an hour of wall time
+     - Fails
+   * - no verdict
+     - The test ended in error without a failing check, for example a crash
+     - Fails
+
+A row whose note begins with ``equivalent`` is not run, and the note names its
+proof. A waived row names ``all`` as its test and runs the suite's full run on
+each seed it lists. It must survive, and a waived row that is killed fails the
+target until its note is removed.
+
+Each suite selects one test as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Suite
+     - Model
+     - One test
+   * - ``test-maint``
+     - Top level, default build
+     - ``+TEST`` and ``+SEED`` of ``mk/dv.mk``
+   * - ``test-optarb``
+     - Op table and arbiter
+     - ``+test=<name>`` on seed 1 or 2
+   * - ``test-search``
+     - Correction search
+     - ``+test=<name>``
+   * - ``test-ingress``
+     - Ingress and downstream port
+     - ``+test=<name>``
+   * - ``test-wrv``
+     - Write path, read verifier and fault queue
+     - ``+test=<name>``, named as its task without ``test_``
+   * - ``test-keystore``
+     - One of the four key store and register testbenches
+     - The testbench, because its tests continue one another's state
+   * - ``test-crypto``
+     - Crypto datapath
+     - The whole run, because its random phase checks what the directed
+       phases left
+
+The initializer, scrubber and maintenance source have no unit testbench, so
+their faults are caught by top-level tests of the default build. Every other
+unit's faults are caught in its own testbench, whose model builds and runs in
+a fraction of the time of the top level.
+
+``scripts/mutants.py discover`` finds the test of each row that names none. It
+builds the row's copy once and runs every test of the suite on it, one at a
+time in the order of the full run (``make -s <suite>-list``), and writes the
+first test that kills the row, with its seed, into the table. A test run alone
+starts from a fresh random sequence, so the named test is the one that kills
+the fault when run alone. A row whose named test no longer kills it is a
+survivor and needs a new test or an equivalence proof.
+
+Rows start with the waived rows and then the top-level rows, on as many
+workers as there are cores. Each row's build gets one compile job while more
+rows wait than there are workers, and a share of the cores after that. Before
+the rows, every named test runs once on the models of ``make test``, and a row
+whose test fails there fails with it.
+
+Every row except M59 names its test. M59 makes the wake stage take the lowest
+pending entry unless every upper entry is pending. Only the full seed-2 run of
+the op table suite kills it, in ``four_cpl_merge``, and that test fails when
+run alone because its four completions then never meet in one cycle. M59
+fails ``make mutants`` until a test holds several entries pending in the wake
+stage, with the round-robin pointer above the lowest of them, long enough for
+``a_wake_bound`` to fire.
+
+A row costs one partial rebuild of its model and one short test. In the
+discovery runs on three shared cores a top-level row took about 75 processor
+seconds, an op table row 30 to 60, a search row 20 (180 where the fault
+changes most of the generated files), a key store row 70 to 210 and a crypto,
+ingress or write path row 10 to 70. The two waived rows run the op table suite
+on both seeds and rebuild most of its model, 400 to 600 seconds each. The
+whole target comes to about 60 processor minutes, against 180 when every row
+ran its whole suite.
 
 Gate-level tests
 ----------------
