@@ -251,17 +251,16 @@ def prepare(row, build, make_jobs, timeout):
 
 
 def run_one(row, build, make_jobs, timeout):
+    if not row["test"]:
+        return row, "no test", "the row names no test", 0.0
     work, verdict, log, seconds = prepare(row, build, make_jobs, timeout)
     if not verdict:
-        if not row["test"]:
-            verdict, log = "no test", "the row names no test"
-        else:
-            # a row named "all" runs the suite's full run on every seed given
-            for seed in row["seed"].split() or [""]:
-                verdict, log, run_seconds = one_test(row, work, row["test"], seed, timeout)
-                seconds += run_seconds
-                if verdict != "survived":
-                    break
+        # a row named "all" runs the suite's full run on every seed given
+        for seed in row["seed"].split() or [""]:
+            verdict, log, run_seconds = one_test(row, work, row["test"], seed, timeout)
+            seconds += run_seconds
+            if verdict != "survived":
+                break
     shutil.rmtree(work, ignore_errors=True)
     return row, verdict, log, seconds
 
