@@ -12,13 +12,16 @@ SEARCH_TB := dv/unit/search/smie_search_tb_pkg.sv dv/unit/search/smie_search_tb.
 SEARCH_DEPS := $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB) dv/unit/search/smie_search_tests.svh \
   dv/tb/smie_tb_aes.svh mk/search.mk
 
+# The test model has no coverage counters, because they change the order in which the testbench
+# draws its random numbers (doc/testplan.rst, Coverage). make coverage builds its own.
+SEARCH_VFLAGS = --assert -O3 $(VERILATOR_LONG_CXX) -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+  --x-assign unique -Idv/unit/search -Idv/tb --top-module smie_search_tb
+
 $(SEARCH_BIN): $(SEARCH_DEPS)
 	@mkdir -p $(SEARCH_BUILD)/obj
-	verilator --binary --timing --assert -j $(or $(JOBS),3) -O3 $(VERILATOR_LONG_CXX) \
-	  -Wno-fatal -Wno-lint -Wno-style \
-	  --x-initial unique --x-assign unique -Idv/unit/search -Idv/tb \
-	  --top-module smie_search_tb --Mdir $(SEARCH_BUILD)/obj -o smie_search_tb \
-	  $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB)
+	@$(call cpu_time,test-search) $(VERILATE) $(SEARCH_VFLAGS) --Mdir $(SEARCH_BUILD)/obj \
+	  -o smie_search_tb $(SEARCH_SRC) $(SEARCH_CHK) $(SEARCH_TB)
+	@+$(call cpu_time,test-search) $(call model_cxx,$(SEARCH_BUILD)/obj,smie_search_tb,$(MODEL_CXX_FAST))
 
 .PHONY: test-search search-w3
 
@@ -31,3 +34,13 @@ test-search: $(SEARCH_BIN)
 # one full weight-3 fix, about 22.4 million cycles
 search-w3: $(SEARCH_BIN)
 	$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=w3 +watchdog=30000000
+
+# one test, ending at its first failing check (ONE_TEST, ONE_SEED)
+.PHONY: test-search-build test-search-one test-search-list
+test-search-build: $(SEARCH_BIN)
+
+test-search-one: $(SEARCH_BIN)
+	@$(SEARCH_BIN) +verilator+rand+reset+2 +verilator+seed+$(ONE_SEED) +test=$(ONE_TEST) +stop_at_failure
+
+test-search-list:
+	@sed -n 's/.*name == "all" || name == "\([a-z0-9_]*\)".*/\1 1/p' dv/unit/search/smie_search_tests.svh
