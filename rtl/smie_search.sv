@@ -36,8 +36,8 @@ module smie_search
     input logic          mac_out_valid,
     input smie_mac_out_t mac_out,
 
-    // write-backs of stale jobs are refused
-    output logic [NUM_SLOTS-1:0] search_optable_wback_stale,
+    // write-backs of stale jobs are refused, one level per job
+    output logic [NUM_DOMAINS-1:0] search_optable_job_stale,
 
     // corrected line of a job, one cycle after the read
     input  logic                wpath_search_rd_en,
@@ -118,7 +118,7 @@ module smie_search
       .optable_refuse              (optable_refuse),
       .mac_out_valid               (mac_out_valid),
       .mac_out                     (mac_out),
-      .search_optable_wback_stale  (search_optable_wback_stale),
+      .search_optable_job_stale    (search_optable_job_stale),
       .wpath_search_rd_en          (wpath_search_rd_en),
       .wpath_search_rd_job         (wpath_search_rd_job),
       .search_wpath_rd_data        (search_wpath_rd_data),

@@ -32,7 +32,7 @@ module smie_search_jobs
     input smie_mac_out_t mac_out,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [NUM_SLOTS-1:0] search_optable_wback_stale,
+    output logic [NUM_DOMAINS-1:0] search_optable_job_stale,
 
     input  logic                wpath_search_rd_en,
     input  logic [DOMAIN_W-1:0] wpath_search_rd_job,
@@ -73,6 +73,7 @@ module smie_search_jobs
 
   // job table
   job_state_e       [NUM_DOMAINS-1:0]                     state_q;
+  logic             [NUM_DOMAINS-1:0][       EPOCH_W-1:0] epoch_q;
   logic             [NUM_DOMAINS-1:0][        SLOT_W-1:0] slot_q;
   logic             [NUM_DOMAINS-1:0][        LINE_W-1:0] line_q;
   logic             [NUM_DOMAINS-1:0][  MAX_WEIGHT_W-1:0] limit_q;
@@ -82,8 +83,8 @@ module smie_search_jobs
   logic             [NUM_DOMAINS-1:0][CORRECT_CODE_W-1:0] code_q;
   logic             [NUM_DOMAINS-1:0]                     granted_q;
 
-  // operations in flight, also after their job has ended
-  logic             [NUM_DOMAINS-1:0]                     raw_fly_q;
+  // operations in flight, raw reads also after their job has ended
+  logic             [NUM_DOMAINS-1:0][    NUM_EPOCHS-1:0] raw_fly_q;
   logic             [NUM_DOMAINS-1:0]                     wb_fly_q;
   logic             [NUM_DOMAINS-1:0]                     wb_read_q;
 
@@ -115,12 +116,14 @@ module smie_search_jobs
   // own operations and events of the cycle
   logic                                                   grant_maint;
   logic                                                   refuse_maint;
+  logic                                                   refuse_raw;
   logic                                                   mac_raw;
   logic                                                   grant_writes;
   logic                                                   pwrite_passed;
 
   assign grant_maint = optable_tweak_grant_valid && (optable_tweak_grant.src == SRC_W'(SRC_MAINT));
   assign refuse_maint = optable_refuse_valid && (optable_refuse.src == SRC_W'(SRC_MAINT));
+  assign refuse_raw = refuse_maint && (optable_refuse.kind == OP_RAW);
   assign mac_raw = mac_out_valid && (mac_out.ctx.src == SRC_W'(SRC_MAINT))
       && (mac_out.ctx.kind == OP_RAW);
   assign grant_writes = optable_tweak_grant_valid
@@ -128,9 +131,19 @@ module smie_search_jobs
   assign pwrite_passed = mac_out_valid && (mac_out.ctx.kind == OP_PWRITE) && !mac_out.merged
       && mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
 
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_job
-    localparam logic [TRK_W-1:0] TRK = TRK_W'(d);
+  // trk holds the job epoch above the domain
+  if (TRK_W < EPOCH_W + DOMAIN_W) begin : g_trk_check
+    $error("TRK_W cannot hold the job epoch and the domain");
+  end
 
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_job
+    localparam logic [DOMAIN_W-1:0] DOMAIN = DOMAIN_W'(d);
+
+    logic       [         TRK_W-1:0] job_trk;
+    logic       [    NUM_EPOCHS-1:0] job_epoch;
+    logic       [    NUM_EPOCHS-1:0] raw_set;
+    logic       [    NUM_EPOCHS-1:0] raw_end;
+    logic       [       EPOCH_W-1:0] free_epoch;
     logic                            cmd_take;
     logic                            own_grant_raw;
     logic                            own_grant_wb;
@@ -156,18 +169,44 @@ module smie_search_jobs
     logic                            watch_next;
     logic                            search_fixed;
 
-    assign cmd_take = regs_search_cmd_valid && (regs_search_cmd.page == DOMAIN_W'(d))
+    assign cmd_take = regs_search_cmd_valid && (regs_search_cmd.page == DOMAIN)
         && (state_q[d] == JOB_IDLE);
-    // only an operation in flight can be ours
+
+    // lowest epoch without a raw read in flight
+    always_comb begin
+      free_epoch = '0;
+      for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+        if (!raw_fly_q[d][e]) begin
+          free_epoch = EPOCH_W'(e);
+        end
+      end
+    end
+
+    // raw reads end at their mac output or refusal, whichever job they belong to
+    assign job_trk   = TRK_W'({epoch_q[d], DOMAIN});
+    assign job_epoch = NUM_EPOCHS'(1) << epoch_q[d];
+    assign raw_set   = raw_issue[d] ? job_epoch : '0;
+
+    always_comb begin
+      raw_end = '0;
+      if (refuse_raw && (optable_refuse.trk[DOMAIN_W-1:0] == DOMAIN)) begin
+        raw_end[optable_refuse.trk[DOMAIN_W+:EPOCH_W]] = 1'b1;
+      end
+      if (mac_raw && (mac_out.ctx.trk[DOMAIN_W-1:0] == DOMAIN)) begin
+        raw_end[mac_out.ctx.trk[DOMAIN_W+:EPOCH_W]] = 1'b1;
+      end
+    end
+
+    // events of the current job carry its epoch
     assign own_grant_raw = grant_maint && (optable_tweak_grant.kind == OP_RAW)
-        && (optable_tweak_grant.trk == TRK) && raw_fly_q[d];
+        && (optable_tweak_grant.trk == job_trk) && raw_fly_q[d][epoch_q[d]];
     assign own_grant_wb = grant_maint && (optable_tweak_grant.kind == OP_WBACK)
-        && (optable_tweak_grant.trk == TRK) && wb_fly_q[d];
-    assign own_refuse_raw = refuse_maint && (optable_refuse.kind == OP_RAW)
-        && (optable_refuse.trk == TRK) && raw_fly_q[d];
+        && (optable_tweak_grant.trk == job_trk) && wb_fly_q[d];
+    assign own_refuse_raw = refuse_raw && (optable_refuse.trk == job_trk)
+        && raw_fly_q[d][epoch_q[d]];
     assign own_refuse_wb = refuse_maint && (optable_refuse.kind == OP_WBACK)
-        && (optable_refuse.trk == TRK) && wb_fly_q[d];
-    assign own_mac_raw = mac_raw && (mac_out.ctx.trk == TRK) && raw_fly_q[d];
+        && (optable_refuse.trk == job_trk) && wb_fly_q[d];
+    assign own_mac_raw = mac_raw && (mac_out.ctx.trk == job_trk) && raw_fly_q[d][epoch_q[d]];
 
     // stale events, the own write-back excepted
     assign watch_start = own_grant_raw && (state_q[d] == JOB_RAW_WAIT);
@@ -259,9 +298,9 @@ module smie_search_jobs
 
     assign search_fixed = (state_q[d] == JOB_SEARCH) && (state_next == JOB_WB_REQ);
 
-    // issue waits for operations of an ended job, so their events are not mistaken
-    assign want_raw[d] = (state_q[d] == JOB_RAW_REQ) && !closing_job && !raw_fly_q[d]
-        && !wb_fly_q[d] && !wb_read_q[d];
+    // The line store holds one line per domain, so a raw read waits until the write path has
+    // read the corrected line of the previous job.
+    assign want_raw[d] = (state_q[d] == JOB_RAW_REQ) && !closing_job && !wb_read_q[d];
     assign want_wb[d] = (state_q[d] == JOB_WB_REQ) && !closing_job && !job_stale;
 
     assign granted_next = !cmd_take && (granted_q[d] || watch_start);
@@ -272,9 +311,10 @@ module smie_search_jobs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[d]        <= JOB_IDLE;
+        epoch_q[d]        <= '0;
         code_q[d]         <= '0;
         granted_q[d]      <= 1'b0;
-        raw_fly_q[d]      <= 1'b0;
+        raw_fly_q[d]      <= '0;
         wb_fly_q[d]       <= 1'b0;
         wb_read_q[d]      <= 1'b0;
         watch_q[d]        <= 1'b0;
@@ -291,7 +331,7 @@ module smie_search_jobs
         state_q[d] <= state_next;
         code_q[d] <= code_next;
         granted_q[d] <= granted_next;
-        raw_fly_q[d] <= (raw_fly_q[d] || raw_issue[d]) && !own_refuse_raw && !own_mac_raw;
+        raw_fly_q[d] <= (raw_fly_q[d] | raw_set) & ~raw_end;
         wb_fly_q[d] <= wb_fly_next;
         wb_read_q[d]     <= (wb_read_q[d] || own_grant_wb)
             && !(wpath_search_rd_en && (wpath_search_rd_job == DOMAIN_W'(d)));
@@ -302,6 +342,7 @@ module smie_search_jobs
           watch_line_q[d] <= line_q[d];
         end
         if (cmd_take) begin
+          epoch_q[d]        <= free_epoch;
           slot_q[d]         <= regs_search_cmd.slot;
           line_q[d]         <= regs_search_cmd.line;
           limit_q[d]        <= regs_search_cmd.max_weight;
@@ -363,7 +404,7 @@ module smie_search_jobs
       req_valid_q <= 1'b1;
       req_q       <= '0;
       req_q.kind  <= want_wb[req_pick] ? OP_WBACK : OP_RAW;
-      req_q.trk   <= TRK_W'(req_pick);
+      req_q.trk   <= TRK_W'({epoch_q[req_pick], req_pick});
       req_q.slot  <= slot_q[req_pick];
       req_q.line  <= line_q[req_pick];
     end else if (maint_search_req_ready) begin
@@ -437,19 +478,12 @@ module smie_search_jobs
     end
   end
 
-  assign search_regs_done_valid  = done_valid_q;
-  assign search_regs_done_page   = done_page_q;
+  assign search_regs_done_valid = done_valid_q;
+  assign search_regs_done_page = done_page_q;
   assign search_regs_done_result = done_result_q;
 
   // write-backs of stale jobs are refused by the op table
-  always_comb begin
-    search_optable_wback_stale = '0;
-    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      if (wb_fly_q[d] && watch_stale_q[d]) begin
-        search_optable_wback_stale[watch_slot_q[d]] = 1'b1;
-      end
-    end
-  end
+  assign search_optable_job_stale = wb_fly_q & watch_stale_q;
 
   // corrected line for the write path
   logic [DATA_W-1:0] wpath_data_q;

@@ -13,6 +13,10 @@ package smie_search_pkg;
   localparam int unsigned AHEAD_DEPTH = 4;
   localparam int unsigned AHEAD_CNT_W = 3;
 
+  // job epoch, carried in trk above the domain
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned NUM_EPOCHS = 4;
+
   // candidate mask, weight j and its indices in ascending order, inner last
   typedef struct packed {
     logic [MAX_WEIGHT_W-1:0] weight;

@@ -23,5 +23,15 @@ bind smie_search smie_search_chk u_smie_search_chk (
     .ahead_reserved(u_ahead.reserved_q),
     .feed_b_valid(feed_b_valid),
     .feed_b_pos(feed_b_pos),
-    .jobs_ctrl_limit(jobs_ctrl_limit)
+    .jobs_ctrl_limit(jobs_ctrl_limit),
+    .optable_refuse_valid(optable_refuse_valid),
+    .optable_refuse(optable_refuse),
+    .mac_out_valid(mac_out_valid),
+    .mac_out(mac_out),
+    .search_optable_job_stale(search_optable_job_stale),
+    .jobs_state(u_jobs.state_q),
+    .jobs_epoch(u_jobs.epoch_q),
+    .jobs_raw_fly(u_jobs.raw_fly_q),
+    .jobs_wb_fly(u_jobs.wb_fly_q),
+    .jobs_watch_stale(u_jobs.watch_stale_q)
 );

@@ -80,7 +80,7 @@ module smie_search_tb;
   smie_ctx_t                             refuse = '0;
   logic                                  mac_valid = 1'b0;
   smie_mac_out_t                         mac = '0;
-  logic                 [ NUM_SLOTS-1:0] wback_stale;
+  logic                 [NUM_DOMAINS-1:0] job_stale;
   logic                                  wpath_rd_en = 1'b0;
   logic                 [  DOMAIN_W-1:0] wpath_rd_job = '0;
   logic                 [    DATA_W-1:0] wpath_rd_data;
@@ -108,7 +108,7 @@ module smie_search_tb;
       .optable_refuse              (refuse),
       .mac_out_valid               (mac_valid),
       .mac_out                     (mac),
-      .search_optable_wback_stale  (wback_stale),
+      .search_optable_job_stale    (job_stale),
       .wpath_search_rd_en          (wpath_rd_en),
       .wpath_search_rd_job         (wpath_rd_job),
       .search_wpath_rd_data        (wpath_rd_data)
@@ -168,6 +168,7 @@ module smie_search_tb;
   int                      job_accepts    [NUM_DOMAINS];
   int                      job_wb_reqs    [NUM_DOMAINS];
   int                      job_raw_reqs   [NUM_DOMAINS];
+  int                      job_raw_cycle  [NUM_DOMAINS];
   int                      job_wb_reads   [NUM_DOMAINS];
   int                      job_tag_every  [NUM_DOMAINS];
   int                      job_true_weight[NUM_DOMAINS];
@@ -335,11 +336,12 @@ module smie_search_tb;
       read_check_q <= 1'b0;
     end else begin
       int d;
+      int op_due;
 
       // request taken by the maintenance source
       if (req_valid && req_ready) begin
         timed_ctx_t entry;
-        d = int'(req.trk);
+        d = int'(req.trk[DOMAIN_W-1:0]);
         entry.ctx = ctx_of(req);
         if (req.kind == OP_WBACK) begin
           entry.due = cycle + $urandom_range(wback_max, wback_min);
@@ -348,6 +350,7 @@ module smie_search_tb;
                 $sformatf("job %0d write-back names slot %0d line %09x", d, req.slot, req.line));
         end else begin
           entry.due = cycle + $urandom_range(grant_max, grant_min);
+          if (job_raw_reqs[d] == 0) job_raw_cycle[d] = cycle;
           job_raw_reqs[d]++;
           check(req.line == job_line[d] && int'(req.slot) == job_slot[d],
                 $sformatf("job %0d raw read names slot %0d line %09x", d, req.slot, req.line));
@@ -355,12 +358,17 @@ module smie_search_tb;
         op_queue.push_back(entry);
       end
 
-      // one grant or refusal per cycle, maintenance first
-      if (op_queue.size() != 0 && op_queue[0].due <= int'(cycle)) begin
+      // one grant or refusal per cycle, maintenance first, the first one due
+      op_due = -1;
+      foreach (op_queue[i]) begin
+        if (op_due < 0 && op_queue[i].due <= int'(cycle)) op_due = i;
+      end
+      if (op_due >= 0) begin
         timed_ctx_t entry;
-        entry = op_queue.pop_front();
-        d = int'(entry.ctx.trk);
-        if (slot_closing[entry.ctx.slot] || (entry.ctx.kind == OP_WBACK && wback_stale[entry.ctx.slot])
+        entry = op_queue[op_due];
+        op_queue.delete(op_due);
+        d = int'(entry.ctx.trk[DOMAIN_W-1:0]);
+        if (slot_closing[entry.ctx.slot] || (entry.ctx.kind == OP_WBACK && job_stale[d])
             || (entry.ctx.kind == OP_RAW && job_refuse_raw[d])) begin
           refuse_valid <= 1'b1;
           refuse       <= entry.ctx;
@@ -507,6 +515,7 @@ module smie_search_tb;
     job_accepts[d] = 0;
     job_wb_reqs[d] = 0;
     job_raw_reqs[d] = 0;
+    job_raw_cycle[d] = 0;
     job_wb_reads[d] = 0;
     job_done[d] = 1'b0;
     job_live[d] = 1'b1;

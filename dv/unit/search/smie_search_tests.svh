@@ -193,19 +193,19 @@ task automatic test_stale_wback();
   start_job(d, slot, random_address(), 1, '{321}, 0, 0, 0);
   while (job_wb_reqs[d] == 0 && job_live[d]) @(posedge clk);
   wait_cycles(10);
-  check(!wback_stale[slot], "write-back of a fresh job is not marked stale");
+  check(!job_stale[d], "write-back of a fresh job is not marked stale");
   inject_grant(OP_WRITE, job_line[d], 0, 5);
   seen = 1'b0;
   for (int k = 0; k < 10; k++) begin
     @(posedge clk);
-    seen |= wback_stale[slot];
+    seen |= job_stale[d];
   end
   check(seen, "write during the write-back marks it stale");
   wait_done(d, 3000);
   expect_code(d, CORRECT_STALE, "write during the write-back", 1);
   check(job_wb_reads[d] == 0, "write during the write-back: refused, nothing read");
   wait_cycles(150);
-  check(!wback_stale[slot], "stale mark dropped after the refusal");
+  check(!job_stale[d], "stale mark dropped after the refusal");
 
   // a release marks the write-back stale, and the refusal ends the job
   start_job(d, slot, random_address(), 1, '{322}, 0, 0, 0);
@@ -213,14 +213,63 @@ task automatic test_stale_wback();
   wait_cycles(10);
   slot_closing[slot] <= 1'b1;
   wait_cycles(8);
-  check(wback_stale[slot] && !job_done[d], "release keeps the write-back marked stale");
+  check(job_stale[d] && !job_done[d], "release keeps the write-back marked stale");
   wait_done(d, 3000);
-  check(!wback_stale[slot], "stale mark dropped after the refusal of the released job");
+  check(!job_stale[d], "stale mark dropped after the refusal of the released job");
   slot_closing[slot] <= 1'b0;
   expect_code(d, CORRECT_STALE, "release during the write-back", 1);
   check(job_wb_reads[d] == 0, "release during the write-back: refused, nothing read");
   wback_min = 3;
   wback_max = 12;
+endtask
+
+// raw reads of ended jobs keep their epoch, so the next jobs of the domain issue at once and
+// take no event of them
+task automatic test_epoch();
+  int d = 1;
+
+  // a released job whose raw read is refused long after its end
+  grant_min = 500;
+  grant_max = 500;
+  slot_closing[30] <= 1'b0;
+  start_job(d, 30, random_address(), 1, '{70}, 0, 0, 0);
+  while (job_raw_reqs[d] == 0) @(posedge clk);
+  slot_closing[30] <= 1'b1;
+  wait_cycles(6);
+  check(job_done[d], "epoch: release ends the job before its raw read is answered");
+  expect_stale(d, "epoch: released job");
+  grant_min = 3;
+  grant_max = 12;
+  for (int k = 0; k < 2; k++) begin
+    start_job(d, 31 + k, random_address(), 1, '{71 + k}, 0, 0, 0);
+    while (job_raw_reqs[d] == 0 && job_live[d]) @(posedge clk);
+    check(job_raw_cycle[d] - job_cmd_cycle[d] <= 12, $sformatf(
+          "epoch: job %0d after the release issued its raw read %0d cycles after the command",
+          k + 2, job_raw_cycle[d] - job_cmd_cycle[d]));
+    wait_done(d, 5000);
+    expect_fixed(d, $sformatf("epoch: job %0d after the release", k + 2));
+  end
+  wait_cycles(500);
+  slot_closing[30] <= 1'b0;
+
+  // a released job whose raw read is granted, and whose line comes back during the next job
+  grant_min = 150;
+  grant_max = 150;
+  raw_latency = 200;
+  start_job(d, 33, random_address(), 1, '{80}, 0, 0, 0);
+  while (job_raw_reqs[d] == 0) @(posedge clk);
+  slot_closing[33] <= 1'b1;
+  wait_cycles(6);
+  slot_closing[33] <= 1'b0;
+  expect_stale(d, "epoch: released job with a granted raw read");
+  grant_min = 3;
+  grant_max = 12;
+  raw_latency = 100;
+  start_job(d, 34, random_address(), 1, '{81}, 0, 0, 0);
+  wait_done(d, 5000);
+  expect_fixed(d, "epoch: job searching while the old line comes back");
+  raw_latency = 125;
+  wait_cycles(400);
 endtask
 
 // two weight-2 jobs and a four-flip job share the engine in turns
@@ -339,6 +388,7 @@ task automatic run_tests(string name);
   if (name == "all" || name == "stale_search") test_stale_search();
   if (name == "all" || name == "stale_raw") test_stale_raw();
   if (name == "all" || name == "stale_wback") test_stale_wback();
+  if (name == "all" || name == "epoch") test_epoch();
   if (name == "all" || name == "reset") test_reset();
   if (name == "all" || name == "budget") test_budget();
   if (name == "all" || name == "turns") test_turns();
