@@ -637,11 +637,12 @@ the first cycle and may be asserted again in any later cycle.
    * - ``smie_maint``
      - ``smie_maint``, full size
      - A request taken from a client reaches the op table once and unchanged,
-       and a waiting client is taken within three loads of the source
+       a waiting client is taken within three loads of the source, and the
+       slot of every request not yet taken by the op table is reported pending
      - abc pdr
      - Unbounded
      - ``smie_maint_chk``: ``a_taken_forwarded``, ``a_forwarded_once``,
-       ``a_round_robin``
+       ``a_round_robin``, ``a_slot_pending``
 
 The restrictions on the inputs are asserted in simulation by
 ``a_append_not_queued``, ``a_lanes_differ`` and ``a_pick_queued`` (lists),

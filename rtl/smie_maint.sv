@@ -20,7 +20,10 @@ module smie_maint
     // source 4 of the op table
     output logic      maint_optable_req_valid,
     output smie_req_t maint_optable_req,
-    input  logic      optable_maint_req_ready
+    input  logic      optable_maint_req_ready,
+
+    // slots with a request not yet taken by the op table, for the release query
+    output logic [NUM_SLOTS-1:0] maint_optable_slot_pending
 );
 
   localparam int unsigned NUM_CLIENTS = 3;
@@ -93,6 +96,19 @@ module smie_maint
   always_ff @(posedge clk) begin
     if (slot_load) begin
       maint_optable_req <= slot_req;
+    end
+  end
+
+  // requests of the clients and of the output register
+  always_comb begin
+    maint_optable_slot_pending = '0;
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
+      if (client_valid[client]) begin
+        maint_optable_slot_pending[client_req[client].slot] = 1'b1;
+      end
+    end
+    if (maint_optable_req_valid) begin
+      maint_optable_slot_pending[maint_optable_req.slot] = 1'b1;
     end
   end
 

@@ -1,6 +1,7 @@
 // Every request taken from a client reaches the op table exactly once and unchanged, in the
 // order taken (smie_maint_chk a_taken_forwarded, a_out_stable and a_forwarded_once), and a
-// waiting client is taken within three loads of the source (a_round_robin). Clients hold a
+// waiting client is taken within three loads of the source (a_round_robin). The slot of every
+// request not yet taken by the op table is reported pending (a_slot_pending). Clients hold a
 // request until it is taken, which smie_maint_chk checks as a_client_stable.
 module smie_maint_formal
   import smie_pkg::*;
@@ -19,23 +20,25 @@ module smie_maint_formal
   logic      [NUM_CLIENTS-1:0] client_ready;
   logic                        out_valid;
   smie_req_t                   out_req;
+  logic      [  NUM_SLOTS-1:0] slot_pending;
 
   smie_maint u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .optable_maint_time     (time_now),
-      .search_maint_req_valid (client_valid[0]),
-      .search_maint_req       (client_req[0]),
-      .maint_search_req_ready (client_ready[0]),
-      .init_maint_req_valid   (client_valid[1]),
-      .init_maint_req         (client_req[1]),
-      .maint_init_req_ready   (client_ready[1]),
-      .scrub_maint_req_valid  (client_valid[2]),
-      .scrub_maint_req        (client_req[2]),
-      .maint_scrub_req_ready  (client_ready[2]),
-      .maint_optable_req_valid(out_valid),
-      .maint_optable_req      (out_req),
-      .optable_maint_req_ready(optable_ready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .optable_maint_time        (time_now),
+      .search_maint_req_valid    (client_valid[0]),
+      .search_maint_req          (client_req[0]),
+      .maint_search_req_ready    (client_ready[0]),
+      .init_maint_req_valid      (client_valid[1]),
+      .init_maint_req            (client_req[1]),
+      .maint_init_req_ready      (client_ready[1]),
+      .scrub_maint_req_valid     (client_valid[2]),
+      .scrub_maint_req           (client_req[2]),
+      .maint_scrub_req_ready     (client_ready[2]),
+      .maint_optable_req_valid   (out_valid),
+      .maint_optable_req         (out_req),
+      .optable_maint_req_ready   (optable_ready),
+      .maint_optable_slot_pending(slot_pending)
   );
 
   // reset in the first cycle, and again whenever the solver likes
@@ -134,6 +137,12 @@ module smie_maint_formal
       end
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         assert (passed_q[c] <= 2'd2);
+        if (client_valid[c]) begin
+          assert (slot_pending[client_req[c].slot]);
+        end
+      end
+      if (held_q) begin
+        assert (slot_pending[held_req_q.slot]);
       end
     end
   end

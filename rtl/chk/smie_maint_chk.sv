@@ -3,20 +3,21 @@
 module smie_maint_chk
   import smie_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      search_maint_req_valid,
-    input smie_req_t search_maint_req,
-    input logic      maint_search_req_ready,
-    input logic      init_maint_req_valid,
-    input smie_req_t init_maint_req,
-    input logic      maint_init_req_ready,
-    input logic      scrub_maint_req_valid,
-    input smie_req_t scrub_maint_req,
-    input logic      maint_scrub_req_ready,
-    input logic      maint_optable_req_valid,
-    input smie_req_t maint_optable_req,
-    input logic      optable_maint_req_ready
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      search_maint_req_valid,
+    input smie_req_t                 search_maint_req,
+    input logic                      maint_search_req_ready,
+    input logic                      init_maint_req_valid,
+    input smie_req_t                 init_maint_req,
+    input logic                      maint_init_req_ready,
+    input logic                      scrub_maint_req_valid,
+    input smie_req_t                 scrub_maint_req,
+    input logic                      maint_scrub_req_ready,
+    input logic                      maint_optable_req_valid,
+    input smie_req_t                 maint_optable_req,
+    input logic                      optable_maint_req_ready,
+    input logic      [NUM_SLOTS-1:0] maint_optable_slot_pending
 );
 
   localparam int unsigned NUM_CLIENTS = 3;
@@ -83,6 +84,24 @@ module smie_maint_chk
   a_take_on_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ready != '0) |-> !maint_optable_req_valid || optable_maint_req_ready);
+
+  // the release query sees the slot of every request not yet taken by the op table
+  logic [NUM_SLOTS-1:0] pending_expect;
+
+  always_comb begin
+    pending_expect = '0;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (valid[c]) begin
+        pending_expect[req[c].slot] = 1'b1;
+      end
+    end
+    if (maint_optable_req_valid) begin
+      pending_expect[maint_optable_req.slot] = 1'b1;
+    end
+  end
+
+  a_slot_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_optable_slot_pending == pending_expect);
 
   // the output holds exactly the request taken and not yet delivered
   logic held_q;
