@@ -16,9 +16,9 @@ module smie_optable
     input logic [NUM_SLOTS-1:0][DOMAIN_W-1:0] keystore_optable_slot_domain,
     input logic [NUM_SLOTS-1:0][   GEN_W-1:0] keystore_optable_slot_gen,
 
-    // write-backs of stale correction jobs, by slot
-    input  logic [NUM_SLOTS-1:0] search_optable_wback_stale,
-    output logic [NUM_SLOTS-1:0] optable_arb_wback_stale,
+    // write-backs of stale correction jobs, by job in and by slot out
+    input  logic [NUM_DOMAINS-1:0] search_optable_job_stale,
+    output logic [  NUM_SLOTS-1:0] optable_arb_wback_stale,
 
     // appends, lane w then lane m
     output logic       [1:0] optable_arb_append_valid,
@@ -44,8 +44,9 @@ module smie_optable
     input logic [OP_W-1:0] wpath_optable_cpl_op,
 
     // release query
-    input  logic [SLOT_W-1:0] keystore_optable_query_slot,
-    output logic              optable_keystore_slot_live
+    input  logic [NUM_SLOTS-1:0] maint_optable_slot_pending,
+    input  logic [   SLOT_W-1:0] keystore_optable_query_slot,
+    output logic                 optable_keystore_slot_live
 );
 
   localparam int unsigned NUM_CPL = 4;
@@ -171,7 +172,7 @@ module smie_optable
   // release query
   logic          [      SLOT_W-1:0]           query_slot_q;
   logic          [     NUM_OPS-1:0]           query_match;
-  logic                                       query_maint_match;
+  logic                                       query_maint_merge;
 
   function automatic logic [NUM_OPS-1:0] op_bit_mask(int b);
     logic [NUM_OPS-1:0] mask;
@@ -488,7 +489,28 @@ module smie_optable
   assign optable_arb_append_list[LANE_WAKE]   = wake_list_w2_q;
   assign optable_arb_append_valid[LANE_MERGE] = merge_append_m1;
   assign optable_arb_append_list[LANE_MERGE]  = merge_list_m1;
-  assign optable_arb_wback_stale              = search_optable_wback_stale;
+
+  // job of the ungranted unmarked write-back of each slot
+  logic [NUM_SLOTS-1:0][DOMAIN_W-1:0] wback_job_q;
+  logic                               wback_record_m1;
+
+  // Only the search issues write-backs, one per job at a time, and a release waits for them,
+  // so the last unmarked write-back merged for a slot is the only one that can be in its list.
+  assign wback_record_m1 = merge_valid_m1_q && (merge_kind_m1_q == OP_WBACK) && !merge_refuse_m1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wback_job_q <= '0;
+    end else if (wback_record_m1) begin
+      wback_job_q[merge_slot_m1_q] <= merge_trk_m1_q[DOMAIN_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      optable_arb_wback_stale[s] = search_optable_job_stale[wback_job_q[s]];
+    end
+  end
 
   // context with the domain and generation of this cycle
   assign grant_slot_g1                        = entry_slot_q[grant_op_g1_q];
@@ -524,16 +546,19 @@ module smie_optable
     end
   end
 
-  // release query, refuse-marked entries do not hold a release
+  // Release query. An upstream entry with the refused mark does not hold a release, so a master
+  // that keeps naming the slot cannot stall it. Every maintenance operation does, also one not
+  // yet merged, because its client issued it under the old binding.
   always_comb begin
     for (int i = 0; i < NUM_OPS; i++) begin
-      query_match[i] = entry_slot_q[i] == query_slot_q;
+      query_match[i] = (entry_slot_q[i] == query_slot_q) &&
+          (!entry_refuse_q[i] || (entry_src_q[i] == SRC_W'(SRC_MAINT)));
     end
   end
 
-  // a maintenance line not yet merged would merge unmarked after a rebind
-  assign query_maint_match = src_optable_req_valid[SRC_MAINT] &&
-      (src_optable_req[SRC_MAINT].slot == query_slot_q);
+  assign query_maint_merge = (merge_valid_m0_q && (merge_req_m0_q.src == SRC_W'(SRC_MAINT)) &&
+      (merge_req_m0_q.slot == query_slot_q)) || (merge_valid_m1_q &&
+      (merge_src_m1_q == SRC_W'(SRC_MAINT)) && (merge_slot_m1_q == query_slot_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,8 +566,8 @@ module smie_optable
       optable_keystore_slot_live <= 1'b0;
     end else begin
       query_slot_q <= keystore_optable_query_slot;
-      optable_keystore_slot_live <= (|(query_match & entry_valid_q & ~entry_refuse_q)) ||
-          query_maint_match;
+      optable_keystore_slot_live <= (|(query_match & entry_valid_q)) || query_maint_merge ||
+          maint_optable_slot_pending[query_slot_q];
     end
   end
 

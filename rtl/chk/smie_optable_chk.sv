@@ -42,7 +42,11 @@ module smie_optable_chk
     input logic          [         3:0]           cpl_valid_c1_q,
     input logic          [         3:0][OP_W-1:0] cpl_op_c1_q,
     input logic          [NUM_SRCS-1:0]           src_optable_req_valid,
-    input logic          [NUM_SRCS-1:0]           optable_src_req_ready
+    input logic          [NUM_SRCS-1:0]           optable_src_req_ready,
+    input logic          [ NUM_OPS-1:0]           entry_refuse_q,
+    input logic          [  SLOT_W-1:0]           entry_slot_q            [NUM_OPS],
+    input logic          [   TRK_W-1:0]           entry_trk_q             [NUM_OPS],
+    input logic          [NUM_SLOTS-1:0][DOMAIN_W-1:0] wback_job_q
 );
 
   logic [NUM_OPS-1:0] parked;
@@ -294,6 +298,27 @@ module smie_optable_chk
   a_tail_live :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((entry_line_tail_q | entry_id_tail_q) & ~entry_valid_q) == '0);
+
+  // at most one ungranted unmarked write-back per slot, of the job recorded for the slot
+  logic [NUM_SLOTS-1:0] wback_seen;
+  logic                 wback_many;
+  logic [  NUM_OPS-1:0] wback_job_bad;
+
+  always_comb begin
+    wback_seen = '0;
+    wback_many = 1'b0;
+    for (int i = 0; i < NUM_OPS; i++) begin
+      logic wback;
+      wback = entry_valid_q[i] && !entry_refuse_q[i] && !entry_granted_q[i] &&
+          (entry_kind_q[i] == OP_WBACK);
+      wback_many |= wback && wback_seen[entry_slot_q[i]];
+      wback_seen[entry_slot_q[i]] |= wback;
+      wback_job_bad[i] = wback && (wback_job_q[entry_slot_q[i]] != entry_trk_q[i][DOMAIN_W-1:0]);
+    end
+  end
+
+  a_wback_one_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !wback_many && (wback_job_bad == '0));
 
   // arrivals that wait behind an operation of their line
   smie_op_kind_e wait_kind;

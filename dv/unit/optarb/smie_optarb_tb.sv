@@ -68,8 +68,9 @@ module smie_optarb_tb;
   logic [NUM_SLOTS-1:0][CAP_W-1:0] slot_max_wr;
   logic tweak_block;
   logic [NUM_SRCS-1:0][WEIGHT_W-1:0] src_weight;
-  logic [NUM_SLOTS-1:0] wback_stale;
+  logic [NUM_DOMAINS-1:0] job_stale;
   logic [NUM_SLOTS-1:0] optable_arb_wback_stale;
+  logic [NUM_SLOTS-1:0] maint_pending;
   logic [1:0] optable_arb_append_valid;
   smie_list_t [1:0] optable_arb_append_list;
   logic arb_optable_pick_valid;
@@ -102,7 +103,7 @@ module smie_optarb_tb;
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
-      .search_optable_wback_stale   (wback_stale),
+      .search_optable_job_stale     (job_stale),
       .optable_arb_wback_stale      (optable_arb_wback_stale),
       .optable_arb_append_valid     (optable_arb_append_valid),
       .optable_arb_append_list      (optable_arb_append_list),
@@ -119,6 +120,7 @@ module smie_optarb_tb;
       .dnport_optable_cpl_wr_op     (cpl_op[1]),
       .wpath_optable_cpl_valid      (cpl_valid[2]),
       .wpath_optable_cpl_op         (cpl_op[2]),
+      .maint_optable_slot_pending   (maint_pending),
       .keystore_optable_query_slot  (query_slot),
       .optable_keystore_slot_live   (slot_live)
   );
@@ -230,11 +232,11 @@ module smie_optarb_tb;
 
   // new request in arrival order of its source
   function automatic int add_request(int src, smie_op_kind_e kind, int slot, longint line,
-                                     int axi_id);
+                                     int axi_id, int want_trk = -1);
     req_t r;
     int   trk;
-    trk = -1;
-    for (int t = 0; t < NUM_RD_TRK; t++) begin
+    trk = want_trk;
+    for (int t = 0; t < NUM_RD_TRK && trk < 0; t++) begin
       if (trk_users[src][t].size() == 0) begin
         trk = t;
         break;
@@ -283,6 +285,7 @@ module smie_optarb_tb;
         foreach (cfg[s].slots[i]) begin
           if (ungranted_slot[s][cfg[s].slots[i]] < ungranted_slot[s][slot]) slot = cfg[s].slots[i];
         end
+        if (kind == OP_WBACK && wback_open(slot)) kind = OP_INIT;
         if (cfg[s].line_pool > 0) begin
           line = cfg[s].line_base + longint'($urandom_range(cfg[s].line_pool - 1));
         end else begin
@@ -304,9 +307,11 @@ module smie_optarb_tb;
   // present the head of every source
   task automatic drive_arrivals();
     for (int s = 0; s < NUM_SRCS; s++) begin
+      if (s == SRC_MAINT) maint_pending <= '0;
       if (pending[s].size() > 0) begin
         req_t r;
         r = reqs[pending[s][0]];
+        if (s == SRC_MAINT) maint_pending[r.slot] <= 1'b1;
         src_optable_req_valid[s] <= 1'b1;
         src_optable_req[s] <= '{
             kind: r.kind,
@@ -383,7 +388,7 @@ module smie_optarb_tb;
 
   int usable_hist[$];
   bit usable_was[NUM_SLOTS][$];
-  bit stale_hist[HIST_DEPTH][NUM_SLOTS];
+  bit stale_hist[HIST_DEPTH][NUM_DOMAINS];
   int max_rd_hist[HIST_DEPTH][NUM_SLOTS];
   int max_wr_hist[HIST_DEPTH][NUM_SLOTS];
 
@@ -394,8 +399,10 @@ module smie_optarb_tb;
       max_rd_hist[h] = max_rd_hist[h-1];
       max_wr_hist[h] = max_wr_hist[h-1];
     end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      stale_hist[0][d] = job_stale[d];
+    end
     for (int t = 0; t < NUM_SLOTS; t++) begin
-      stale_hist[0][t]  = wback_stale[t];
       max_rd_hist[0][t] = int'(slot_max_rd[t]);
       max_wr_hist[0][t] = int'(slot_max_wr[t]);
     end
@@ -410,15 +417,23 @@ module smie_optarb_tb;
     return max_wr_hist[PICK_TO_GRANT][slot];
   endfunction
 
-  // set in every cycle the decision can have sampled
-  function automatic bit stale_around_pick(int slot);
-    return stale_hist[PICK_TO_GRANT-1][slot] && stale_hist[PICK_TO_GRANT][slot] &&
-        stale_hist[PICK_TO_GRANT+1][slot];
+  // set in every cycle the decision can have sampled, for the job named by the low trk bits
+  function automatic bit stale_around_pick(int job);
+    return stale_hist[PICK_TO_GRANT-1][job] && stale_hist[PICK_TO_GRANT][job] &&
+        stale_hist[PICK_TO_GRANT+1][job];
   endfunction
 
-  function automatic bit stale_any(int slot);
+  function automatic bit stale_any(int job);
     for (int h = 0; h < HIST_DEPTH; h++) begin
-      if (stale_hist[h][slot]) return 1'b1;
+      if (stale_hist[h][job]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the search has at most one write-back of a slot waiting for its grant
+  function automatic bit wback_open(int slot);
+    foreach (active[i]) begin
+      if (reqs[i].kind == OP_WBACK && reqs[i].slot == slot && !reqs[i].picked) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -541,7 +556,7 @@ module smie_optarb_tb;
     end
     if (refused) begin
       if (!(r.closing_first || r.closing_second) && usable_all && !(r.kind == OP_WBACK && stale_any(
-              r.slot
+              r.trk % NUM_DOMAINS
           ))) begin
         fail($sformatf("request %0d refused on a usable slot", id));
       end
@@ -552,7 +567,7 @@ module smie_optarb_tb;
       if (!usable_any) begin
         fail($sformatf("request %0d granted on an unusable slot", id));
       end
-      if (r.kind == OP_WBACK && stale_around_pick(r.slot)) begin
+      if (r.kind == OP_WBACK && stale_around_pick(r.trk % NUM_DOMAINS)) begin
         fail($sformatf("stale write-back %0d granted", id));
       end
     end
@@ -736,14 +751,16 @@ module smie_optarb_tb;
     ambiguous  = 1'b0;
     foreach (active[i]) begin
       if (reqs[i].merged && !reqs[i].completed && reqs[i].slot == int'(query_slot)) begin
-        if (reqs[i].closing_first != reqs[i].closing_second) begin
+        if (reqs[i].src == SRC_MAINT) begin
+          model_live = 1'b1;
+        end else if (reqs[i].closing_first != reqs[i].closing_second) begin
           ambiguous = 1'b1;
         end else if (!reqs[i].closing_first) begin
           model_live = 1'b1;
         end
       end
     end
-    // a maintenance arrival not yet merged counts for its slot
+    // a maintenance operation counts for its slot from its arrival to its completion, marked or not
     if (pending[SRC_MAINT].size() > 0 && reqs[pending[SRC_MAINT][0]].slot == int'(query_slot)) begin
       model_live = 1'b1;
     end
@@ -911,7 +928,8 @@ module smie_optarb_tb;
     query_slot = '0;
     tweak_block = 1'b0;
     slot_closing = '0;
-    wback_stale = '0;
+    job_stale = '0;
+    maint_pending = '0;
     recent_cpl.delete();
     recent_cpl_time.delete();
     slot_usable = '1;
@@ -997,7 +1015,8 @@ module smie_optarb_tb;
         "stale_wback",
         "refusal_flood",
         "cap_lowered",
-        "release_maint_wait"
+        "release_maint_wait",
+        "release_maint_marked"
     }
     :
     '{name};

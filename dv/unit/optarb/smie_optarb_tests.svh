@@ -768,32 +768,43 @@ task automatic test_stale_wback();
   int fresh_id;
   int refused;
   int granted;
-  wback_stale[12] = 1'b1;
-  stale_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0000, 0);
+  job_stale[4] = 1'b1;
+  stale_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0000, 0, 4);
   wait_picked(stale_id, 100);
   if (!reqs[stale_id].refused) fail("stale write-back granted");
-  wback_stale[12] = 1'b0;
-  fresh_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0001, 0);
+  job_stale[4] = 1'b0;
+  fresh_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0001, 0, 4);
   wait_picked(fresh_id, 100);
-  if (reqs[fresh_id].refused) fail("write-back refused without a stale bit");
-  // toggle the bit while write-backs pass
+  if (reqs[fresh_id].refused) fail("write-back refused without a stale level");
+
+  // the level of one job does not refuse the write-back of another job of the same slot
+  job_stale[4] = 1'b1;
+  fresh_id = add_request(SRC_MAINT, OP_WBACK, 12, 64'hC_0002, 0, 2);
+  stale_id = add_request(SRC_MAINT, OP_WBACK, 14, 64'hC_0003, 0, 4);
+  wait_picked(fresh_id, 100);
+  wait_picked(stale_id, 100);
+  if (reqs[fresh_id].refused) fail("write-back refused for the stale level of another job");
+  if (!reqs[stale_id].refused) fail("stale write-back of another slot granted");
+  job_stale[4] = 1'b0;
+
+  // toggle the level while write-backs pass
   refused = 0;
   granted = 0;
   for (int i = 0; i < 40; i++) begin
     int id;
-    id = add_request(SRC_MAINT, OP_WBACK, 13, 64'hC_0100 + i, 0);
+    id = add_request(SRC_MAINT, OP_WBACK, 13, 64'hC_0100 + i, 0, 8 + i % NUM_DOMAINS);
     for (int j = 0; j < 12 && !reqs[id].picked; j++) begin
-      wback_stale[13] = $urandom_range(1);
+      job_stale[i%NUM_DOMAINS] = $urandom_range(1);
       step();
     end
     wait_picked(id, 50);
     if (reqs[id].refused) refused++;
     else granted++;
   end
-  wback_stale = '0;
+  job_stale = '0;
   drain(2000);
-  $display("  stale_wback: %0d refused, %0d granted while the bit toggled", refused, granted);
-  if (refused == 0 || granted == 0) fail("toggling stale bit gave only one outcome");
+  $display("  stale_wback: %0d refused, %0d granted while the level toggled", refused, granted);
+  if (refused == 0 || granted == 0) fail("toggling stale level gave only one outcome");
 endtask
 
 // refusal floods beside a release and beside normal traffic
@@ -932,6 +943,33 @@ task automatic test_release_maint_wait();
   drain(20000);
 endtask
 
+// a maintenance line merged with the refused mark holds the release until it completes
+task automatic test_release_maint_marked();
+  int blocker_id;
+  int maint_id;
+  cpl_min = 5;
+  cpl_max = 40;
+  query_slot = SLOT_W'(23);
+  blocker_id = add_request(1, OP_WRITE, 24, 64'hF_3000, 2);
+  wait_picked(blocker_id, 100);
+  delay_completion(blocker_id, 600);
+  slot_closing[23] = 1'b1;
+  slot_usable[23]  = 1'b0;
+  run_cycles(4);
+  maint_id = add_request(SRC_MAINT, OP_INIT, 23, 64'hF_3000, 0);
+  run_cycles(100);
+  if (!reqs[maint_id].merged) fail("maintenance line of a closing slot not merged");
+  if (reqs[maint_id].picked) fail("maintenance line picked ahead of its same-line write");
+  if (!slot_live) fail("marked maintenance line behind a write of another slot not reported live");
+  wait_picked(maint_id, 2000);
+  if (!reqs[maint_id].refused) fail("maintenance line of a closing slot was not refused");
+  run_cycles(10);
+  if (slot_live) fail("slot still live after its marked maintenance line was refused");
+  slot_closing[23] = 1'b0;
+  slot_usable[23]  = 1'b1;
+  drain(5000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -961,6 +999,7 @@ task automatic run_test(string name);
     "refusal_flood": test_refusal_flood();
     "cap_lowered": test_cap_lowered();
     "release_maint_wait": test_release_maint_wait();
+    "release_maint_marked": test_release_maint_marked();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
