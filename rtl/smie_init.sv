@@ -2,8 +2,8 @@ module smie_init
   import smie_pkg::*;
   import smie_regs_pkg::*;
 #(
-    // Upstream trackers can hold 192 op table entries, which leaves 64 for maintenance: 48
-    // init lines, 8 scrub reads and one operation per correction job.
+    // Enough lines to cover the round trip of an init line. The limit reserves no op table
+    // entries, so a full table makes the next line wait for its merge.
     parameter int unsigned MAX_LINES_IN_FLIGHT = 48,
     localparam int unsigned INFLIGHT_W = $clog2(MAX_LINES_IN_FLIGHT + 1)
 ) (

@@ -161,6 +161,7 @@ module smie_top
   logic                                    scrub_maint_req_valid;
   smie_req_t                               scrub_maint_req;
   logic                                    maint_scrub_req_ready;
+  logic [NUM_SLOTS-1:0]                    maint_optable_slot_pending;
   logic                                    regs_init_cmd_valid;
   smie_range_cmd_t                         regs_init_cmd;
   logic                                    init_regs_cmd_ready;
@@ -176,7 +177,7 @@ module smie_top
   logic                                    search_regs_done_valid;
   logic [DOMAIN_W-1:0]                     search_regs_done_page;
   smie_search_result_t                     search_regs_done_result;
-  logic [NUM_SLOTS-1:0]                    search_optable_wback_stale;
+  logic [NUM_DOMAINS-1:0]                  search_optable_job_stale;
   logic                                    wpath_search_rd_en;
   logic [DOMAIN_W-1:0]                     wpath_search_rd_job;
   logic [DATA_W-1:0]                       search_wpath_rd_data;
@@ -319,21 +320,22 @@ module smie_top
 
   // maintenance source
   smie_maint u_maint (
-    .clk                    (clk),
-    .rst_n                  (rst_core_n),
-    .optable_maint_time     (optable_ingress_time),
-    .search_maint_req_valid (search_maint_req_valid),
-    .search_maint_req       (search_maint_req),
-    .maint_search_req_ready (maint_search_req_ready),
-    .init_maint_req_valid   (init_maint_req_valid),
-    .init_maint_req         (init_maint_req),
-    .maint_init_req_ready   (maint_init_req_ready),
-    .scrub_maint_req_valid  (scrub_maint_req_valid),
-    .scrub_maint_req        (scrub_maint_req),
-    .maint_scrub_req_ready  (maint_scrub_req_ready),
-    .maint_optable_req_valid(src_optable_req_valid[SRC_MAINT]),
-    .maint_optable_req      (src_optable_req[SRC_MAINT]),
-    .optable_maint_req_ready(optable_src_req_ready[SRC_MAINT])
+    .clk                       (clk),
+    .rst_n                     (rst_core_n),
+    .optable_maint_time        (optable_ingress_time),
+    .search_maint_req_valid    (search_maint_req_valid),
+    .search_maint_req          (search_maint_req),
+    .maint_search_req_ready    (maint_search_req_ready),
+    .init_maint_req_valid      (init_maint_req_valid),
+    .init_maint_req            (init_maint_req),
+    .maint_init_req_ready      (maint_init_req_ready),
+    .scrub_maint_req_valid     (scrub_maint_req_valid),
+    .scrub_maint_req           (scrub_maint_req),
+    .maint_scrub_req_ready     (maint_scrub_req_ready),
+    .maint_optable_req_valid   (src_optable_req_valid[SRC_MAINT]),
+    .maint_optable_req         (src_optable_req[SRC_MAINT]),
+    .optable_maint_req_ready   (optable_src_req_ready[SRC_MAINT]),
+    .maint_optable_slot_pending(maint_optable_slot_pending)
   );
 
   // initializer
@@ -410,7 +412,7 @@ module smie_top
       .optable_refuse              (optable_refuse),
       .mac_out_valid               (mac_out_valid),
       .mac_out                     (mac_out),
-      .search_optable_wback_stale  (search_optable_wback_stale),
+      .search_optable_job_stale    (search_optable_job_stale),
       .wpath_search_rd_en          (wpath_search_rd_en),
       .wpath_search_rd_job         (wpath_search_rd_job),
       .search_wpath_rd_data        (search_wpath_rd_data)
@@ -429,7 +431,7 @@ module smie_top
     assign search_keystore_rd_slot    = '0;
     assign search_maint_req_valid     = 1'b0;
     assign search_maint_req           = '0;
-    assign search_optable_wback_stale = '0;
+    assign search_optable_job_stale   = '0;
     assign search_wpath_rd_data       = '0;
   end
 
@@ -444,7 +446,7 @@ module smie_top
     .keystore_optable_slot_closing(keystore_slot_closing),
     .keystore_optable_slot_domain (keystore_slot_domain),
     .keystore_optable_slot_gen    (keystore_slot_gen),
-    .search_optable_wback_stale   (search_optable_wback_stale),
+    .search_optable_job_stale     (search_optable_job_stale),
     .optable_arb_wback_stale      (optable_arb_wback_stale),
     .optable_arb_append_valid     (optable_arb_append_valid),
     .optable_arb_append_list      (optable_arb_append_list),
@@ -461,6 +463,7 @@ module smie_top
     .dnport_optable_cpl_wr_op     (dnport_optable_cpl_wr_op),
     .wpath_optable_cpl_valid      (wpath_optable_cpl_valid),
     .wpath_optable_cpl_op         (wpath_optable_cpl_op),
+    .maint_optable_slot_pending   (maint_optable_slot_pending),
     .keystore_optable_query_slot  (keystore_optable_query_slot),
     .optable_keystore_slot_live   (optable_keystore_slot_live)
   );

@@ -45,7 +45,21 @@ module smie_top_chk
   input smie_mac_out_t                        mac_out,
   input logic [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
   input smie_rsp_t                            rverify_ingress_r,
-  input logic [NUM_SLOTS-1:0][GEN_W-1:0]      keystore_slot_gen
+  input logic [NUM_SLOTS-1:0][GEN_W-1:0]      keystore_slot_gen,
+
+  // release completion
+  input logic [NUM_SLOTS-1:0]                 maint_optable_slot_pending,
+  input logic                                 keystore_live_free,
+  input logic [SLOT_W-1:0]                    keystore_live_slot,
+  input logic [NUM_OPS-1:0]                   optable_entry_valid,
+  input logic [NUM_OPS-1:0]                   optable_entry_refuse,
+  input logic [SLOT_W-1:0]                    optable_entry_slot [NUM_OPS],
+  input logic [SRC_W-1:0]                     optable_entry_src [NUM_OPS],
+  input logic                                 optable_merge_valid_m0,
+  input smie_req_t                            optable_merge_req_m0,
+  input logic                                 optable_merge_valid_m1,
+  input logic [SRC_W-1:0]                     optable_merge_src_m1,
+  input logic [SLOT_W-1:0]                    optable_merge_slot_m1
 );
 
   localparam int unsigned CNT_W = 10;
@@ -195,6 +209,25 @@ module smie_top_chk
   a_read_generation_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     mac_out_valid && mac_out.ctx.kind == OP_READ |-> mac_out.gen_ok);
+
+  // A slot is freed only when no maintenance operation of it is left anywhere and no upstream
+  // operation of it without the refused mark, checked in the cycle before its bound flag falls.
+  logic release_left;
+
+  always_comb begin
+    release_left = maint_optable_slot_pending[keystore_live_slot]
+                || (optable_merge_valid_m0 && optable_merge_req_m0.src == SRC_W'(SRC_MAINT)
+                    && optable_merge_req_m0.slot == keystore_live_slot)
+                || (optable_merge_valid_m1 && optable_merge_src_m1 == SRC_W'(SRC_MAINT)
+                    && optable_merge_slot_m1 == keystore_live_slot);
+    for (int i = 0; i < NUM_OPS; i++) begin
+      release_left |= optable_entry_valid[i] && optable_entry_slot[i] == keystore_live_slot
+                   && (!optable_entry_refuse[i] || optable_entry_src[i] == SRC_W'(SRC_MAINT));
+    end
+  end
+
+  a_release_nothing_left :
+  assert property (@(posedge clk) disable iff (!rst_n) keystore_live_free |-> !release_left);
 
   // response kinds at the ports
   logic up_r_okay;
