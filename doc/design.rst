@@ -139,12 +139,12 @@ Write-back     none            OP_WBACK         1         Write tag, write queue
 Costs, credits and caps of the Partial class are those of OP_PWRITE for a port
 and of OP_RAW for the maintenance source. Maintenance operations are not capped.
 A ready entry with the refused mark joins the refusal list instead of its class
-list. A slot has at most one correction job and therefore one write-back at a
-time, but a write-back of a released job can still be waiting at the merge when
-a new job of the rebound slot issues its own, so the write-back target is a
-list like the others. The list of an entry is fixed in merge stage 1 from its
-source, slot, kind and refused mark, and the list index is class x 320 +
-source x 64 + slot, then 960 + slot for write-backs and 1,024 for refusals.
+list. A release waits for every maintenance operation of its slot, so at most
+one unmarked write-back of a slot is ungranted at any time. The write-back
+target is still a list, so the arbiter treats every class alike. The list of an
+entry is fixed in merge stage 1 from its source, slot, kind and refused mark,
+and the list index is class x 320 + source x 64 + slot, then 960 + slot for
+write-backs and 1,024 for refusals.
 
 =====================  ===========  ===================================================
 Table                  Size         Access per cycle
@@ -264,16 +264,26 @@ Refusal output                 Every refused operation
 =============================  ================================================
 
 The op table answers the key store's release query with
-``optable_keystore_slot_live``, which is set while a valid entry of the queried
-slot without the refused mark exists, or while the maintenance source offers an
-arrival of the slot that the op table has not yet taken. Parked, pending,
-waking, queued and granted entries all count. The maintenance arrival counts
-because an init line or write-back issued before the release was seen could
-otherwise wait for a free entry until after a rebind and merge without the
-mark. It merges with the mark while the slot is closing, so the wait ends when
-an entry frees. A release that closes a slot with parked operations waits for
-them, because each one becomes ready when its predecessors finish, is picked as
-a refusal from its class list (the slot is no longer usable), and completes.
+``optable_keystore_slot_live``. It is set while the queried slot has any of
+these:
+
+- a valid entry without the refused mark,
+- a valid maintenance entry, with or without the mark,
+- a maintenance arrival in merge stage 0 or 1,
+- a request in the output register of the maintenance source or in the request
+  register of one of its clients (``maint_optable_slot_pending``).
+
+Parked, pending, waking, queued and granted entries all count. Maintenance
+operations count until they complete, because their clients issued them under
+the old binding. An init line or write-back that merged after a rebind would be
+written under the new owner's key, and a raw or scrub read would be verified
+under it. Upstream entries with the mark do not count, so a master that keeps
+naming the slot cannot stall the release. All stages are read in the same
+cycle and a request moves by one stage per cycle, so the answer cannot miss a
+request that moves between them. A release that closes a slot with parked
+operations waits for them, because each one becomes ready when its predecessors
+finish, is picked as a refusal from its class list (the slot is no longer
+usable), and completes.
 
 Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
 the merge, wake and grant stage valid bits, and, in the arbiter, the list
@@ -282,9 +292,14 @@ deficits, meter, credit and cap counters. The head, tail, next and entry field
 tables need no reset, because only entries and lists marked valid, queued or
 nonempty are read.
 
-The correction search drives ``search_optable_wback_stale``, one level per slot.
-A write-back whose slot has the bit set is picked as a refusal, like an entry
-with the refused mark, and nothing is written. The search takes its result from
+The correction search drives ``search_optable_job_stale``, one level per job.
+Merge stage 1 records the job of each unmarked write-back by slot
+(``wback_job_q``, the domain bits of its ``trk``), and the arbiter's stale bit
+of slot s is the level of the job recorded for s. The record is written at the
+edge at which the write-back joins its list, so the arbiter never reads it
+before. A write-back whose stale bit is set is picked as a refusal, like an
+entry with the refused mark, and nothing is written. A write-back is therefore
+refused only for a stale event of its own job. The search takes its result from
 the output that carries the write-back: ``optable_tweak_grant`` means it was
 written (FIXED) and ``optable_refuse`` means it was not (STALE), whatever its
 own stale bit shows at that time, because the bit can change between the pick
@@ -318,15 +333,16 @@ a2     Source candidates, refusal list,     ``pick_q``
 
 In a0 every slot leaf marks its nonempty lists as normal or refusal candidates.
 A list is a refusal candidate when its slot is not usable (unbound, without a
-key, or closing) or, for a write-back list, when the stale bit of its slot is
-set. It is a normal candidate when its slot is usable and without a key-load
-hold, its cap and credits have room as registered, and (for a write-back list)
-the stale bit is clear. The leaf takes a refusal first and otherwise turns round
-robin over its normal classes. The group then chooses a slot among its eight: a
-refusal first in round-robin order, otherwise a slot with a positive deficit,
-otherwise any, in round-robin order. a1 chooses among the eight group candidates
-of a source in the same order. A candidate carries its list, the list count
-saturated at 7, and whether its source had a slot with a positive deficit.
+key, or closing) or, for a write-back list, when the stale bit of its slot (the
+level of the job recorded for the slot) is set. It is a normal candidate when
+its slot is usable and without a key-load hold, its cap and credits have room as
+registered, and (for a write-back list) the stale bit is clear. The leaf takes a
+refusal first and otherwise turns round robin over its normal classes. The group
+then chooses a slot among its eight: a refusal first in round-robin order,
+otherwise a slot with a positive deficit, otherwise any, in round-robin order.
+a1 chooses among the eight group candidates of a source in the same order. A
+candidate carries its list, the list count saturated at 7, and whether its
+source had a slot with a positive deficit.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -642,19 +658,31 @@ line and, on a fixed result, one OP_WBACK with the corrected data. The
 maintenance weight sets the share of the source, and its operations are not
 capped.
 
-Each client limits its operations in flight, so that maintenance never takes
-an op table entry that upstream traffic could need. The upstream trackers hold
-at most 192 entries (128 reads and 64 writes), which leaves 64 for the
-maintenance source.
+Each client limits its operations in flight.
 
-===========  =====  ===================  =====================================
-Client       Limit  In flight from       Until
-===========  =====  ===================  =====================================
-Initializer  48     Taken by the source  Downstream B (``dnport_maint_bdone``)
-                                         or refusal
-Scrubber     8      Taken by the source  MAC output or refusal
-Search       8      One per job          End of the raw read or write-back
-===========  =====  ===================  =====================================
+===========  =====  ======================  ==================================
+Client       Limit  In flight from          Until
+===========  =====  ======================  ==================================
+Initializer  48     Taken by the source     Downstream B (``dnport_maint_bdone``)
+                                            or refusal
+Scrubber     8      Taken by the source     MAC output or refusal
+Search       17     Request register load   Raw read: MAC output or refusal.
+                                            Write-back: grant or refusal
+===========  =====  ======================  ==================================
+
+The search's 17 are one raw read or write-back per job, at most one raw read
+per domain left by a job that went stale after its raw line entered the MAC
+pipeline, and one left by a release from the host page (see `Epochs`_). These
+limits do not reserve op table entries. The upstream trackers hold at most 192
+entries (128 reads and 64 writes), and the clients above at most 73. A granted
+write-back keeps its entry until its downstream B and is bounded only by the
+write path (16 write tags, 64 write queue entries and 64 downstream writes).
+The table can therefore fill, and arrivals then wait for a free entry (see
+`Progress`_).
+
+The clients do not withdraw a request when its slot starts closing. The
+request is held until the source takes it, merges with the refused mark and is
+refused, and the release waits for it.
 
 Job commands
 ~~~~~~~~~~~~
@@ -688,10 +716,10 @@ issued all its lines ends with OK once the last one has ended.
 Alone, the initializer is bound by its 48 lines in flight over a round trip of
 about 170 cycles with a 120-cycle memory (maintenance register, merge, arbiter,
 tweak, write-tag queue, MAC, write queue, memory). The rate measured by
-``top_init_rate`` is 0.283 lines per cycle for a 2,048-line job. Under full
+``top_init_rate`` is 0.282 lines per cycle for a 2,048-line job. Under full
 upstream load with all weights at 1 the source is owed a fifth of the MAC
 slots, but the longer round trip of a loaded write queue leaves the job at
-0.126 lines per cycle.
+0.110 lines per cycle.
 
 Scrubber
 ~~~~~~~~
@@ -848,8 +876,8 @@ Jobs and the stale watch
 ===============  ================================================================
 Job state        Leaves on
 ===============  ================================================================
-Raw request      Request register loaded (waits while an operation of the
-                 domain's previous job is in flight or its line is unread)
+Raw request      Request register loaded (waits while the domain's last
+                 corrected line is unread)
 Raw wait         Line (NONE on a downstream error), refusal (STALE)
 Search           End of the search: NONE, AMBIGUOUS, or write-back request
 Write-back req   Request register loaded
@@ -860,19 +888,61 @@ Done             Result sent, one page per cycle, lowest page first
 The watch of a job starts at its raw read's grant and keeps its slot and line.
 It sees a grant of OP_WRITE, OP_INIT or OP_WBACK to the line (other than the
 job's own write-back), a passing OP_PWRITE MAC output with ``merged`` clear for
-the line, and the hold or closing flag of the slot. The first event ends the
-job at once with STALE, except while its write-back is in flight. Then the
-event sets ``search_optable_wback_stale`` for the slot until the write-back's
+the line, and the hold or closing flag of the slot. The first event ends the job
+at once with STALE, except while its write-back is in flight. Then the event
+sets the job's level of ``search_optable_job_stale`` until the write-back's
 grant or refusal, and that answer decides the result. The closing flag of the
-job's slot ends the job also before the raw read's grant. A raw read in flight
-when its job ends stays tracked by domain until the op table answers it. Events of the maintenance source are taken as the
-domain's own only while an operation of that kind is in flight.
+job's slot ends the job also before the raw read's grant. The search and the
+arbiter see the closing and hold flags in the same cycle. The job's level
+follows one cycle later, and a write-back refused for its slot state leaves the
+op table at least three cycles after the a2 check, so the level is set before
+the refusal reaches the job. Events of the maintenance source are taken as the
+job's own only when their kind, domain and epoch match an operation of the job
+in flight and the job is in the state that waits for them.
 
-The line store holds the raw line and stored tag of each domain in flops
-(4,096 and 512 bits). On a single acceptance the accepted mask is XORed into
-the stored line, and the write path reads the corrected line from there,
-registered. A new job of the domain waits for that read before its raw read is
-requested. A reset drops every job and clears all control state.
+The line store holds the raw line and stored tag of each domain in flops (4,096
+and 512 bits). On a single acceptance the accepted mask is XORed into the stored
+line, and the write path reads the corrected line from there, registered, when
+the write-back's write tag leaves the write-tag queue. A new job of the domain
+waits for that read before its raw read is requested, because its raw line would
+otherwise overwrite the corrected line. The wait starts at the write-back's
+grant. The write tag enters the write-tag queue 11 cycles later, behind at most
+15 write tags, and leaves it when the three-entry output stage ahead of the MAC
+input has room. Each write tag ahead enters the MAC in a cycle without a merge,
+a returned line or a key-write block. At the write-back's grant at most 32
+merges and 144 reads (128 downstream and 16 in the AR queue) can be waiting to
+enter the MAC ahead of it. The wait therefore ends within 12 + 18 + 32 + 144 =
+206 cycles of the grant, plus one cycle for each line of a read granted after
+the write-back that enters the MAC ahead of the write tag and up to 3 cycles for
+each key write meanwhile. A second line store (4,096 flops) would remove the
+wait and is not built, because the wait follows only a FIXED result and delays
+no key, record or result of another job. A reset drops every job and clears all
+control state.
+
+Epochs
+^^^^^^
+
+A job takes a 2-bit epoch when its command is accepted, the lowest one without
+a raw read of the domain in flight, and its requests carry ``{epoch, domain}``
+in ``trk`` (``TRK_W`` is 5, ``DOMAIN_W`` 3). A raw read in flight when its job
+ends stays tracked by domain and epoch (``raw_fly_q``) until the op table
+refuses it or its line leaves the MAC pipeline. Its completion in the op table,
+when the MAC takes the line, is too early: a new job could take the epoch and
+then load the old line. A raw read of an ended job therefore never loads the
+line store and is never taken for an event of the current job, and a new job
+does not wait for it.
+
+A domain has at most two raw reads of ended jobs in flight. A release from the
+host page can leave one, and the host page runs one command at a time, which
+completes only after that read is answered. A job that goes stale after its raw
+line has entered the MAC pipeline leaves one for at most 21 cycles, and the
+next job's raw read cannot have been answered by then. A release or key load
+from the domain's own page leaves the page busy until its raw read is answered,
+so no new job starts meanwhile. At most three of the four epochs are therefore
+busy when a command is accepted, and a raw read never waits for an earlier
+job's raw read. A job cannot end with its write-back in flight, because the
+write-back wait ends only at the write-back's grant or refusal, so write-backs
+need no epoch of their own.
 
 Credits and reservations
 ------------------------
@@ -1072,20 +1142,29 @@ The argument orders live operations by merge order.
    * - Key load or release drain
      - Granted operations of the slot passing their last key use
    * - Release completion
-     - Entries of the slot merged before the release
+     - Entries of the slot merged before the release, and the init lines, scrub
+       reads, raw reads and write-backs of the slot issued before the release
+       took effect, wherever they wait
 
-The link waits point only to older entries, and a ready list holds only
-entries without links. The resources of a normal
-pick are held only by granted operations, and a granted operation needs no
-further grant to finish. The MAC input serves merges, then returned lines, then
-write tags, and since the meter limits grants to one MAC slot per cycle plus its
-cap, none of them waits without bound. A granted read's response waits only for
-older same-ID reads of its port, which the ID link has granted before it, so
-the same-ID rule serves progress as well as latency. A hold
-blocks only ungranted operations of its slot and ends when the granted ones have
-passed their last key use. A release turns each ungranted operation of its slot
-into a refusal, and operations merged after it carry the refused mark and are
-not counted, so a master that keeps naming the slot cannot stall it.
+The link waits point only to older entries, and a ready list holds only entries
+without links. The resources of a normal pick are held only by granted
+operations, and a granted operation needs no further grant to finish. The MAC
+input serves merges, then returned lines, then write tags, and since the meter
+limits grants to one MAC slot per cycle plus its cap, none of them waits without
+bound. A granted read's response waits only for older same-ID reads of its port,
+which the ID link has granted before it, so the same-ID rule serves progress as
+well as latency. A hold blocks only ungranted operations of its slot and ends
+when the granted ones have passed their last key use. A release turns each
+ungranted operation of its slot into a refusal. Upstream operations merged after
+it carry the refused mark and are not counted, so a master that keeps naming the
+slot cannot stall it. The maintenance operations of the slot are counted until
+they complete, but no client issues one for a closing slot: the initializer
+stops its job, the scrubber drops the region, the search ends the job, and the
+register block rejects CORRECT and INIT_RANGE on a slot that is not usable.
+Their number therefore only falls. Each of them is taken by the source within
+three turns, merges once an entry is free, and then waits only for its same-line
+predecessors and its refusal pick, none of which waits on the release. Same-line
+requests of other slots can lengthen the release in this way.
 
 Refusals and normal picks share one deficit round robin in a2, in which each
 refusal is charged one slot to its source, or to the refusal list when it comes

@@ -4,8 +4,9 @@ Design review
 The plan was reviewed twice before design work, each time by working concrete
 cases through it. Rows 1 to 8 come from the first review of the whole plan and
 rows 9 to 13 from the second review of the revised ordering, key-load and
-arbitration rules. Rows 14 to 22 come from the review of the ready lists and
-the arbiter tree that replaced the per-queue FIFOs. The fixes are part of
+arbitration rules. Rows 14 to 22 come from the review of the ready lists and the
+arbiter tree that replaced the per-queue FIFOs. Rows 23 and 24 were found in the
+RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
 ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -188,3 +189,83 @@ the arbiter tree that replaced the per-queue FIFOs. The fixes are part of
      - The release query also reports the maintenance arrival of the slot
        until it merges, which it does with the refused mark
      - Unit test ``release_maint_wait``
+   * - 23
+     - Domain A's write-back of slot 12 parks behind a held same-line read while
+       slot 12 is released, rebound to domain B and loaded. A's stale level,
+       kept per slot, stays set until A's write-back is answered, so B's
+       write-back of slot 12 is refused and B reads STALE on a line it could fix
+     - Major
+     - The search drives one stale level per job. Merge stage 1 records the job
+       of each unmarked write-back by slot, and the arbiter reads the level of
+       the recorded job
+     - ``top_search_wback_isolation``, unit test ``stale_wback``,
+       ``search_wback_refuse_own_a``
+   * - 24
+     - An init line of slot 12 waits in the initializer's request register while
+       the maintenance source holds a request of another slot behind an arrival
+       backlog. The release of slot 12 finds no entry and completes, and after a
+       rebind and key load the line merges unmarked and writes a zero line with
+       a valid tag under the new owner's key. A raw or scrub read reads under it
+     - Critical
+     - The release query also counts maintenance entries with the refused mark,
+       maintenance arrivals in merge stages 0 and 1, and the requests in the
+       maintenance source and its clients' request registers
+     - ``top_release_maint_pending`` (both builds), unit test
+       ``release_maint_wait``, ``a_release_nothing_left``
+   * - 25
+     - With a 1-bit job epoch, a release from the host page leaves job 1's raw
+       read parked behind another domain's held same-line write. Job 2 runs on
+       another slot, and job 3 takes job 1's epoch again and waits for that raw
+       read for as long as the other domain holds its write
+     - Major
+     - A 2-bit epoch, and each job takes the lowest epoch without a raw read in
+       flight. Raw reads are tracked by domain and epoch until their MAC output
+       or refusal, and at most three epochs of a domain are busy
+     - ``top_search_release_wait``, unit test ``epoch``,
+       ``search_epoch_free_a``, ``search_ended_raw_a``
+   * - 26
+     - The budget of 192 upstream, 40 init, 8 scrub and 16 search entries
+       ignored granted write-backs, which keep their entries until the
+       downstream B. With slow B responses and back-to-back FIXED jobs the
+       maintenance entries exceed 64 on legal traffic, and cutting the
+       initializer from 48 to 40 lines would cost about a sixth of its rate
+       without giving the guarantee
+     - Major
+     - The initializer keeps 48 lines. The design states the real bound, in
+       which granted write-backs are limited only by the write path and a full
+       table makes arrivals wait, and the search's limit of 17 counts raw reads
+       and ungranted write-backs only
+     - ``search_ops_max_a``, ``top_init_rate``
+   * - 27
+     - A job's write-back is granted and its B is held, and the next job of the
+       domain on the same slot merges its write-back while the first is still
+       valid, so a rule of one unmarked write-back per slot fails on legal
+       traffic
+     - Minor
+     - The rule and its assertion count only ungranted write-backs
+     - ``a_wback_one_per_slot`` in every top-level test with correction jobs
+   * - 28
+     - The correction search text said that a raw read waits for nothing of the
+       previous job, which contradicts the same-line order behind the previous
+       write-back and the wait for the corrected line, and gave no bound for
+       that wait
+     - Minor
+     - Only the wait for the corrected line remains, stated with its bound of
+       206 cycles after the write-back's grant plus the MAC input cycles taken
+       by later reads and key writes. Same-line order is left to the ordering
+       rules
+     - ``top_search_release_wait`` for the raw read that waits for no earlier
+       job. No test checks the bound of the wait after FIXED
+   * - 29
+     - After the release began to wait for maintenance operations, the
+       ``slot_release`` row of the ordering cases, the progress table and the
+       release paragraph still said that a release waits only for operations
+       merged before it, and the new completion rule could not be checked at
+       the ports
+     - Minor
+     - The command, the ordering row, the progress table and the release
+       paragraph name the init lines, scrub reads, raw reads and write-backs
+       issued before the release took effect, state that same-line requests of
+       other slots can lengthen it, and keep upstream requests merged after it
+       out of the wait
+     - ``top_release_maint_pending``, ``top_release_busy``

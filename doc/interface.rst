@@ -336,8 +336,11 @@ Where requests meet
        its R handshake). Operations of the slot not yet granted are answered
        with SLVERR. An operation merged after the release began is marked
        refused and stays refused, also if the slot is bound again before it is
-       granted. The release waits only for operations merged before it, so a
-       master that keeps using the released slot number cannot stall it.
+       granted. The release waits for the operations merged before it and for
+       the init lines, scrub reads, raw reads and write-backs of the slot issued
+       before the release took effect. It does not wait for upstream requests
+       merged after the release began, so a master that keeps using the
+       released slot number cannot stall it.
    * - Request arriving while its slot is free (after a release has
        completed, before a rebind)
      - Carries no refused mark. It is answered with SLVERR when the slot is
@@ -769,8 +772,12 @@ The release closes the slot, so operations of it that are not yet granted and
 later ones are answered with SLVERR. The slot's init job, scrub region and
 correction job are cancelled. When the operations granted before have passed
 their last key use, the keys are zeroized in all copies. The command completes
-when no operation of the slot merged before the release remains, and the slot
-is then free.
+when no operation of the slot merged before the release remains, and no init
+line, scrub read, raw read or write-back of the slot issued before the release
+took effect is still waiting or in flight. Such operations can wait behind
+same-line requests of other slots, which lengthens the release. Upstream
+requests merged after the release began are not waited for. The slot is then
+free.
 
 ==========  ==================================================================
 Status      Case
@@ -1088,10 +1095,19 @@ write-back in the line's order, so the decision is final before the write-back
 can be granted. A release of the slot ends a searching job at once with STALE.
 
 A stale event ends the job at once, without waiting for the end of the search,
-unless its write-back has been requested. A ``slot_release`` of the job's slot
-that starts between the CMD write and the raw read's grant also ends the job
-with STALE, and the raw read is then refused. A ``key_load`` in that interval
-does not, because the raw read is granted under the new key.
+unless its write-back has been requested. A write-back is refused only for a
+stale event of its own job. A ``slot_release`` of the job's slot that starts
+between the CMD write and the raw read's grant also ends the job with STALE, and
+the raw read is then refused. A ``key_load`` in that interval does not, because
+the raw read is granted under the new key.
+
+A job's raw read is issued without waiting for any earlier job of the domain,
+except that after a FIXED result it waits until the corrected line has been
+taken for the write-back on its way into the MAC pipeline. That wait ends at
+most 206 cycles after the write-back's grant, plus one cycle for each line of a
+read granted after the write-back that enters the MAC pipeline ahead of it and
+up to 3 cycles for each key written by a ``key_load`` or ``slot_release`` in
+that time. Same-line order with the write-back is kept by the ordering rules.
 
 Seen from the ports, a write that arrives before the CMD write of ``correct`` does
 not make the job stale. A write of the line that arrives while the result reads

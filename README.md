@@ -245,11 +245,11 @@ now.
 - The initializer keeps at most 48 lines in flight, which holds it to about
   0.28 lines per cycle at a memory latency of 120. The scrubber keeps at most 8
   reads in flight, about 0.05 reads per cycle however short the interval.
-- After a release ends a correction job, the domain's next job waits to send
-  its raw read until the old job's raw read or write-back has been answered.
-  A stale write-back still in the op table when its slot is released and bound
-  to another domain could cause that domain's write-back on the same slot to be
-  refused too.
+- After a FIXED result the domain's next correction job waits to send its raw
+  read until the write path has taken the corrected line, at most 206 cycles
+  after the write-back's grant plus the MAC input cycles taken by later reads
+  and key writes. A release waits for every maintenance operation of its slot,
+  so same-line requests of other slots can lengthen it.
 - The requirements name a 64-entry address table. Same-line requests are
   serialized by the 256-entry op table's line compare instead, because 64
   entries would limit throughput to about 0.42 lines per cycle
