@@ -786,11 +786,12 @@ the first cycle and may be asserted again in any later cycle.
    * - ``smie_maint``
      - ``smie_maint``, full size
      - A request taken from a client reaches the op table once and unchanged,
-       and a waiting client is taken within three loads of the source
+       a waiting client is taken within three loads of the source, and the
+       slot of every request not yet taken by the op table is reported pending
      - abc pdr
      - Unbounded
      - ``smie_maint_chk``: ``a_taken_forwarded``, ``a_forwarded_once``,
-       ``a_round_robin``
+       ``a_round_robin``, ``a_slot_pending``
    * - ``smie_optable``
      - ``smie_optable`` with its merge, wake stages and lists, 4 entries,
        2 slots, one port and the maintenance source, 2 line bits (15 lists)
