@@ -1058,6 +1058,8 @@ file and line, the old and the new text, the suite whose model the fault is
 built into (``suite``), the one test of that suite that catches it (``test``)
 and the seed of that test (``seed``). Rows are only ever added. A row leaves the
 table only when its copy does not build or its line is gone.
+Row M37 left the table when the raw read request line of the correction
+search that it named was rewritten for job epochs.
 
 ``make mutants`` (``scripts/mutants.py run``) copies the tree once per row,
 puts the new text in place of the old in the copy and builds the suite's model
