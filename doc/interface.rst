@@ -757,6 +757,9 @@ BAD_ARG     Weight or a cap is zero
 BUSY        The slot is being released
 ==========  ==================================================================
 
+On the host page, a slot that is being released gives BUSY whatever domain
+``ARG_DOMAIN`` names.
+
 slot_release
 ~~~~~~~~~~~~
 
@@ -778,6 +781,9 @@ took effect is still waiting or in flight. Such operations can wait behind
 same-line requests of other slots, which lengthens the release. Upstream
 requests merged after the release began are not waited for. The slot is then
 free.
+
+A write of the slot remains until its downstream B, so every fault record of
+an operation granted before the release is filed before the release completes.
 
 ==========  ==================================================================
 Status      Case
