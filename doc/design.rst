@@ -92,6 +92,12 @@ lower source. Within one port a write arriving in the same cycle as a read is
 presented first. The wrap-safe compare gives the limit on waiting arrivals
 stated in ``doc/interface.rst``.
 
+A tracker is taken at the request handshake and stays taken until the upstream
+response handshake. Its response enters the R or B output buffer of the port
+with the tracker index, and that handshake frees it. The same-ID order is
+released earlier, when the response enters the buffer, so the next response of
+the ID does not wait for the master.
+
 Op table
 ~~~~~~~~
 

@@ -179,7 +179,8 @@ Reads
 A read is accepted at its AR handshake when the port has a free read tracker
 (32 per port). The response is one beat with RLAST high. It carries the line
 with OKAY and RUSER 0 when the line passed, and SLVERR otherwise as listed in
-`Errors`_. The read tracker is freed at the R handshake.
+`Errors`_. The read tracker is freed at the R handshake, and a new AR can take
+it from the next cycle on.
 
 Writes
 ~~~~~~
@@ -194,7 +195,8 @@ bytes whose strobe is set and writes the line back with a new tag.
 The B response of a full write is sent once the tagged line is queued for the
 memory, and that of a partial write once the merged line is queued. The line
 reaches the memory later, but later requests to the line are ordered behind
-it (see `Ordering`_). The write tracker is freed at the B handshake.
+it (see `Ordering`_). The write tracker is freed at the B handshake, and a new
+AW can take it from the next cycle on.
 
 Bursts
 ~~~~~~
@@ -203,8 +205,8 @@ A request with AxLEN other than 0 is not performed. A read burst is answered
 with AxLEN+1 consecutive R beats of zero data, SLVERR and RUSER 0, with RLAST on
 the last beat, and no other response of the port comes between them. A write burst has all its W beats accepted (WLAST is not checked) and is
 then answered with one B of SLVERR. A burst takes a tracker like any other
-request, follows the same-ID order of its port, touches no memory and files no
-fault record.
+request (a read burst frees it at the handshake of its last beat), follows the
+same-ID order of its port, touches no memory and files no fault record.
 
 Response order
 ~~~~~~~~~~~~~~

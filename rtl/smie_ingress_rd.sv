@@ -55,16 +55,18 @@ module smie_ingress_rd
   } arrival_entry_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [DATA_W-1:0] data;
-    logic [RESP_W-1:0] resp;
-    logic              last;
-    logic              poison;
-    logic              counted;
-    logic [SLOT_W-1:0] slot;
+    logic [RD_TRK_W-1:0] trk;
+    logic [ID_W-1:0]     id;
+    logic [DATA_W-1:0]   data;
+    logic [RESP_W-1:0]   resp;
+    logic                last;
+    logic                poison;
+    logic                counted;
+    logic [SLOT_W-1:0]   slot;
   } r_beat_t;
 
   // read trackers
+  logic           [   NUM_RD_TRK-1:0]            taken_q;
   logic           [   NUM_RD_TRK-1:0]            live_q;
   logic           [   NUM_RD_TRK-1:0]            burst_q;
   logic           [   NUM_RD_TRK-1:0][ ID_W-1:0] id_q;
@@ -114,7 +116,7 @@ module smie_ingress_rd
   smie_ingress_lowest #(
       .NUM(NUM_RD_TRK)
   ) u_free (
-      .request(~live_q),
+      .request(~taken_q),
       .found  (free_any),
       .index  (free_idx)
   );
@@ -123,6 +125,22 @@ module smie_ingress_rd
   assign ar_fire       = s_axi_arvalid && s_axi_arready;
   assign ar_burst      = (s_axi_arlen != '0);
 
+  // a tracker stays taken after its last beat leaves for the r buffer, until that beat's handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_RD_TRK; t++) begin
+        if (ar_fire && (free_idx == RD_TRK_W'(t))) begin
+          taken_q[t] <= 1'b1;
+        end else if (r_fire && out_head.last && (out_head.trk == RD_TRK_W'(t))) begin
+          taken_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // waiting for the response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q  <= '0;
@@ -258,6 +276,7 @@ module smie_ingress_rd
   always_comb begin
     out_push_beat = '0;
     if (rsp_push) begin
+      out_push_beat.trk     = rverify_ingress_r.trk;
       out_push_beat.id      = id_q[rverify_ingress_r.trk];
       out_push_beat.data    = rverify_ingress_r.data;
       out_push_beat.resp    = rverify_ingress_r.resp;
@@ -266,6 +285,7 @@ module smie_ingress_rd
       out_push_beat.counted = rverify_ingress_r.counted;
       out_push_beat.slot    = rverify_ingress_r.slot;
     end else begin
+      out_push_beat.trk  = burst_trk_q;
       out_push_beat.id   = burst_id_q;
       out_push_beat.resp = RESP_SLVERR;
       out_push_beat.last = burst_last;

@@ -71,13 +71,15 @@ module smie_ingress_wr
   } arrival_entry_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [RESP_W-1:0] resp;
-    logic              counted;
-    logic [SLOT_W-1:0] slot;
+    logic [WR_TRK_W-1:0] trk;
+    logic [ID_W-1:0]     id;
+    logic [RESP_W-1:0]   resp;
+    logic                counted;
+    logic [SLOT_W-1:0]   slot;
   } b_beat_t;
 
   // write trackers
+  logic           [ NUM_WR_TRK-1:0]             taken_q;
   logic           [ NUM_WR_TRK-1:0]             live_q;
   logic           [ NUM_WR_TRK-1:0][  ID_W-1:0] id_q;
   logic           [ NUM_WR_TRK-1:0]             blocked;
@@ -127,7 +129,7 @@ module smie_ingress_wr
   smie_ingress_lowest #(
       .NUM(NUM_WR_TRK)
   ) u_free (
-      .request(~live_q),
+      .request(~taken_q),
       .found  (free_any),
       .index  (free_idx)
   );
@@ -135,6 +137,22 @@ module smie_ingress_wr
   assign s_axi_awready = top_ingress_enable && free_any;
   assign aw_fire       = s_axi_awvalid && s_axi_awready;
 
+  // a tracker stays taken after its response leaves for the b buffer, until the b handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_WR_TRK; t++) begin
+        if (aw_fire && (free_idx == WR_TRK_W'(t))) begin
+          taken_q[t] <= 1'b1;
+        end else if (b_fire && (out_head.trk == WR_TRK_W'(t))) begin
+          taken_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // waiting for the response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
@@ -315,6 +333,7 @@ module smie_ingress_wr
 
   always_comb begin
     out_push_beat         = '0;
+    out_push_beat.trk     = b_pick_idx;
     out_push_beat.id      = id_q[b_pick_idx];
     out_push_beat.resp    = b_resp_q[b_pick_idx];
     out_push_beat.counted = b_counted_q[b_pick_idx];

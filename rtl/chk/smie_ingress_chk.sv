@@ -53,6 +53,8 @@ module smie_ingress_chk
   logic [      2**ID_W-1:0][OUTSTANDING_W-1:0] wr_outstanding_q;
   logic [OUTSTANDING_W-1:0]                    rd_live_count_q;
   logic [OUTSTANDING_W-1:0]                    wr_live_count_q;
+  logic [OUTSTANDING_W-1:0]                    rd_open_count_q;
+  logic [OUTSTANDING_W-1:0]                    wr_open_count_q;
   logic                                        ar_fire;
   logic                                        aw_fire;
   logic                                        r_fire;
@@ -107,6 +109,18 @@ module smie_ingress_chk
     end else begin
       rd_live_count_q <= rd_live_count_q + OUTSTANDING_W'(ar_fire) - OUTSTANDING_W'(rd_release);
       wr_live_count_q <= wr_live_count_q + OUTSTANDING_W'(aw_fire) - OUTSTANDING_W'(wr_release);
+    end
+  end
+
+  // accepted requests without a response handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open_count_q <= '0;
+      wr_open_count_q <= '0;
+    end else begin
+      rd_open_count_q <= rd_open_count_q + OUTSTANDING_W'(ar_fire)
+          - OUTSTANDING_W'(r_fire && s_axi_rlast);
+      wr_open_count_q <= wr_open_count_q + OUTSTANDING_W'(aw_fire) - OUTSTANDING_W'(b_fire);
     end
   end
 
@@ -220,6 +234,39 @@ module smie_ingress_chk
   a_wr_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_live_count_q <= OUTSTANDING_W'(NUM_WR_TRK));
+
+  // a tracker is held from the request handshake to the response handshake
+  a_rd_accepted_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_open_count_q <= OUTSTANDING_W'(NUM_RD_TRK));
+
+  a_wr_accepted_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_open_count_q <= OUTSTANDING_W'(NUM_WR_TRK));
+
+  a_rd_full_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_open_count_q == OUTSTANDING_W'(NUM_RD_TRK) |-> !s_axi_arready);
+
+  a_wr_full_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_open_count_q == OUTSTANDING_W'(NUM_WR_TRK) |-> !s_axi_awready);
+
+  a_rd_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_open_count_q == OUTSTANDING_W'($countones(
+      u_rd.taken_q
+  )));
+
+  a_wr_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_open_count_q == OUTSTANDING_W'($countones(
+      u_wr.taken_q
+  )));
+
+  a_rd_live_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_live & ~u_rd.taken_q) == '0);
+
+  a_wr_live_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_live & ~u_wr.taken_q) == '0);
 
   // a tracker waits exactly while an older tracker of its id is live
   a_rd_order_exact :

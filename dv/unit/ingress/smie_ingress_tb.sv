@@ -1078,6 +1078,44 @@ module smie_ingress_tb;
     wait_arrivals(NUM_RD_TRK + NUM_WR_TRK + 2);
   endtask
 
+  // answered requests keep their trackers until the response handshake
+  task automatic test_tracker_hold();
+    r_ready_mode = READY_NEVER;
+    b_ready_mode = READY_NEVER;
+    for (int k = 0; k < NUM_RD_TRK; k++) begin
+      ar_send(8'(k % 4), line_addr(34'hb00 + 34'(k), 0), '0, 6'd2);
+    end
+    for (int k = 0; k < NUM_WR_TRK; k++) begin
+      write_send(8'(k % 4), 34'hc00 + 34'(k), 6'd2, pattern(300 + k), '1);
+    end
+    wait_arrivals(NUM_RD_TRK + NUM_WR_TRK);
+    for (int k = 0; k < arrivals.size(); k++) begin
+      if (arrivals[k].kind == OP_READ) begin
+        verify_line(RD_TRK_W'(arrivals[k].trk), pattern(400 + k), RESP_OKAY, 1'b0, 6'd2, 1'b1);
+      end else begin
+        bmac_send(WR_TRK_W'(arrivals[k].trk), RESP_OKAY, 6'd2, 1'b1);
+      end
+    end
+    fork
+      ar_send(8'd99, line_addr(34'hbff, 0), '0, 6'd2);
+      aw_send(8'd99, line_addr(34'hcff, 0), '0, 6'd2);
+      begin
+        wait_cycles(40);
+        check(s_axi_rvalid && s_axi_bvalid, "responses presented");
+        check(s_axi_arvalid && !s_axi_arready, "33rd read held while RREADY is low");
+        check(s_axi_awvalid && !s_axi_awready, "17th write held while BREADY is low");
+        check(r_seen.size() == 0 && b_seen.size() == 0, "no handshake while readies are low");
+        r_ready_mode = READY_ALWAYS;
+        b_ready_mode = READY_ALWAYS;
+      end
+    join
+    check(r_seen.size() > 0 && b_seen.size() > 0, "held requests accepted after handshakes");
+    w_send(pattern(399), '1, 1'b1);
+    wait_r(NUM_RD_TRK);
+    wait_b(NUM_WR_TRK);
+    wait_arrivals(NUM_RD_TRK + NUM_WR_TRK + 2);
+  endtask
+
   // arrivals queue behind the op table and leave in arrival order, one per cycle
   task automatic test_arrival_order();
     int unsigned write_count;
@@ -1134,7 +1172,7 @@ module smie_ingress_tb;
     test_start = 0;
     optable_ingress_time = '0;
     rst_n = 1'b0;
-    for (int t = 0; t < 23; t++) begin
+    for (int t = 0; t < 24; t++) begin
       errors = 0;
       test_start = cycle;
       reset_dut();
@@ -1226,6 +1264,10 @@ module smie_ingress_tb;
         21: begin
           test_name = "random_traffic";
           test_random_traffic();
+        end
+        22: begin
+          test_name = "tracker_hold";
+          test_tracker_hold();
         end
         default: begin
           test_name = "dnport_reset";
