@@ -125,12 +125,12 @@ targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.965 | `make test` (`top_throughput`) |
-| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.965 | `make test` (`top_throughput_pool`) |
+| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.963 | `make test` (`top_throughput`) |
+| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.966 | `make test` (`top_throughput_pool`) |
 | Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 28 worst, 24.0 mean | `make test` (`top_latency`) |
-| Lowest weighted share of ports 1 to 3 while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, 10,000 cycles | at least 90% | 94% (port 2, weight 2) | `make test` (`top_fairness`) |
-| Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.974 | `make test` (`top_hot_line`) |
+| Lowest weighted share of ports 1 to 3 while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, 10,000 cycles | at least 90% | 93% (port 2, weight 2) | `make test` (`top_fairness`) |
+| Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level | | 22,372,038 | `make search-w3` |
