@@ -67,15 +67,16 @@ The model contains:
   watch ends, which is at the end of the job or, when its write-back is in flight, at the grant or
   refusal of that write-back. By default the mark refuses only its own job's write-back.
 
-Four constants select a rule of the RTL as it stands or remove a rule of the design.
+Four constants each remove one rule of the design. The first two restore rules that the RTL had before
+the stale mark was given to the job and the release query counted the search's request register.
 
 ======================  =======  ====================================================================
 Constant                Default  When changed
 ======================  =======  ====================================================================
-``STALE_PER_SLOT``      false    A stale mark refuses every write-back of the job's slot, as
-                                 ``search_optable_wback_stale`` does in the RTL
-``LIVE_SEARCH_REG``     false    The release query also counts the search's own request register,
-                                 which the RTL does not
+``STALE_PER_SLOT``      false    A stale mark refuses every write-back of the job's slot instead of
+                                 the write-back of its own job
+``LIVE_SEARCH_REG``     true     The release query no longer counts the search's own request
+                                 register
 ``PICK_COUNT``          true     A list can be picked whenever it holds a queued entry
 ``SAME_LIST_ID_WAIT``   true     A same-list ID successor is appended without waiting for its
                                  predecessor
@@ -311,20 +312,20 @@ liveness check. A run that stops at an error reports the states explored until t
    * - ``smie_messages``
      - 4
      - Defaults
+     - 51,116
+     - 106,619
+     - 11
+     - Pass
+   * - ``smie_messages``
+     - 4
+     - ``LIVE_SEARCH_REG=false``
      - 14,294
      - 29,515
      - 1
      - Fail, case M7
    * - ``smie_messages``
      - 4
-     - ``LIVE_SEARCH_REG=true``
-     - 51,116
-     - 106,619
-     - 6
-     - Pass
-   * - ``smie_messages``
-     - 4
-     - ``STALE_PER_SLOT=true``, ``LIVE_SEARCH_REG=true``
+     - ``STALE_PER_SLOT=true``
      - 7,434
      - 14,766
      - 1
@@ -358,10 +359,10 @@ liveness check. A run that stops at an error reports the states explored until t
      - 138
      - Pass
 
-Scenario 4 fails with the RTL as it stands, because the release query leaves out the search's request
-register (case M7), and passes when the register is counted. It is run both ways by ``make model``, so
-the target fails until the RTL counts the register. The per-slot stale rule of the RTL cannot show up
-in the default runs, which model the per-job mark, and was checked in one rule-removal run. The
+Scenario 4 passes with the rules of the design. It failed with the release query of the earlier RTL,
+which left out the search's request register (case M7), and with the earlier per-slot stale bit (case
+M8). Both were fixed in the RTL and are kept as rule-removal runs. The scenario 4 rows with the
+defaults and with ``LIVE_SEARCH_REG=false`` are from a run after that fix. The
 pipeline model rows are from an earlier run of the same model with eight threads on a machine loaded to
 about twice its core count. Scenario 1 of the message model and scenario 1 of the pipeline model are
 the closest to the five-minute limit.
@@ -369,7 +370,7 @@ the closest to the five-minute limit.
 Counterexamples and directed tests
 ----------------------------------
 
-Both models pass with the rules of the design, except for case M7, which is a fault of the RTL. Each
+Both models pass with the rules of the design. Cases M7 and M8 were faults of the earlier RTL. Each
 rule that the models depend on was then removed on its own, and the counterexample that the checker
 produced became a directed test. Cases M1 to M6 come from the message model before the ready lists,
 M7 to M10 from the ready-list message model, P1 to P6 from the pipeline model before the ready lists,
@@ -493,8 +494,9 @@ at the ports. The expected outcome is that of the full design.
        and the same burst with a one-cycle gap
      - Every read is granted and answered in order and no port hangs
    * - M7
-     - None, fault of the RTL (message model, scenario 4). The release query counts the maintenance
-       register of ``smie_maint`` but not the search's request register
+     - Release query counting the search's request register (message model, scenario 4, with
+       ``LIVE_SEARCH_REG=false``). The earlier RTL counted the maintenance register of ``smie_maint``
+       but not the search's request register
      - A read of port 0 on slot 1 is granted. Domain A's correction job on slot 0 issues its raw read,
        which stays in the search's request register. The release of slot 0 ends the job stale, drains,
        zeroizes and frees the slot. Slot 0 is bound to domain B and loaded with a key. The raw read then
@@ -509,8 +511,8 @@ at the ports. The expected outcome is that of the full design.
        the memory before the key load has ended
      - Domain 5's job ends STALE and line X has no downstream read. Domain 1's job ends FIXED
    * - M8
-     - Per-job stale mark, replaced by the per-slot bit of the RTL (message model, scenario 4, with the
-       search's register counted)
+     - Per-job stale mark, replaced by the per-slot bit of the earlier RTL (message model, scenario 4,
+       with ``STALE_PER_SLOT=true``)
      - Domain A's job on slot 0, line X, issues its write-back. The release of slot 0 starts before the
        write-back merges, so A's job is stale, and the write-back merges with the refuse mark. The
        release frees the slot while the write-back is still in the refusal list. Slot 0 is bound to

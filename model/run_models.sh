@@ -31,7 +31,6 @@ runs=(
   "smie_messages 2"
   "smie_messages 3"
   "smie_messages 4"
-  "smie_messages 4 LIVE_SEARCH_REG=true"
   "smie_optable_pipe 1"
   "smie_optable_pipe 2"
 )

@@ -11,11 +11,11 @@ const
   -- a same-list ID successor waits for its predecessor's append
   SAME_LIST_ID_WAIT: true;
 
-  -- rules of the RTL as it stands, true for STALE_PER_SLOT and false for LIVE_SEARCH_REG
+  -- earlier rules of the RTL, each set on its own for a rule-removal run
   -- a stale mark refuses every write-back of the slot instead of its own job's
   STALE_PER_SLOT: false;
   -- the release query also counts the search's own request register
-  LIVE_SEARCH_REG: false;
+  LIVE_SEARCH_REG: true;
   -- the search's register is kept apart from the maintenance register only where a slot is rebound
   SEARCH_REG: (SCENARIO = 4);
 
