@@ -694,6 +694,99 @@ with the port trackers full, after the maintenance source has added its
 operations and after the masters take B, and fails when the peak is below 256.
 The netlist has no such name, so a gate-level build reads -1.
 
+Op table and arbiter unit tests
+-------------------------------
+
+``make test-optarb`` builds ``smie_optable`` and ``smie_arb`` with their bound
+checkers into one testbench (``dv/unit/optarb``) and runs every test below in
+turn on seeds 1 and 2, with a reset before each test. A model in the testbench
+drives the sources, completions, credits and slot state, and checks every grant
+and refusal against the ordering rules of ``doc/design.rst``: same-line
+requests after the older ones complete, same-ID requests and the ready requests
+of one list in merge order, caps, credits, the MAC meter and the refusal rule.
+``+test=<name>`` runs one test alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``random``
+     - Mixed traffic of all sources with hazards, shared IDs, small caps, holds
+       and a slot that closes and rebinds
+   * - ``same_line``
+     - A same-line chain across sources and kinds, merged in consecutive cycles
+   * - ``same_id``
+     - Same-ID reads and writes over slots of different weight
+   * - ``refuse_chain``
+     - A refusal between a write and a read of one line keeps its place
+   * - ``refuse_id``
+     - A refusal waits for its older same-ID read
+   * - ``pwrite_meter``
+     - Partial writes keep their share beside saturating cost-1 reads
+   * - ``release_live``
+     - Continuous traffic to a closing slot does not hold its release
+   * - ``table_full``
+     - The merge waits while the table is full, and nothing is lost
+   * - ``drr_shares``
+     - MAC slot shares follow the source and slot weights
+   * - ``caps_credits``
+     - Every source progresses under tight caps and slow credits
+   * - ``latency``
+     - Unloaded delays from merge to grant and from a completion to the
+       successor's grant
+   * - ``port_rate``
+     - One slot per port fills at least 0.95 MAC slots per cycle
+   * - ``channel_split``
+     - Reads of a queue go on while the write ahead of them waits for a write
+       queue credit
+   * - ``release_reset``
+     - An empty table after reset, and the live answer two cycles after the
+       query slot changes
+   * - ``refuse_rotation``
+     - Refusals of all sources at once take turns
+   * - ``read_cap_reach``
+     - A read cap is filled exactly while other slots are picked in every cycle
+   * - ``wtag_last``
+     - The last write tag credit is used while reads are picked in every cycle
+   * - ``id_channels``
+     - The same ID on the other channel never waits, and on the same channel it
+       keeps its order
+   * - ``p7_consecutive``
+     - Two pops of one list in consecutive cycles
+   * - ``p8_same_id_burst``
+     - Same-ID reads of one list merged back to back, with gaps and behind a
+       hazard, drain in order at one entry per cycle
+   * - ``four_cpl_merge``
+     - Four completions, one on each input with the partial write on the
+       write path's, a merge and a pop of one list in one cycle
+   * - ``wake_at_pick``
+     - A wake appends to a list in the cycle its only entry is popped
+   * - ``wake_rotate``
+     - Round-robin order of wake stage w0 (see below)
+   * - ``list_back_to_back``
+     - The initializer's single list is granted in consecutive cycles
+   * - ``stale_wback``
+     - A stale write-back is refused, and one made stale around its pick is
+       never granted stale
+   * - ``refusal_flood``
+     - Refusal floods beside a release and beside normal traffic
+   * - ``cap_lowered``
+     - A cap lowered below the outstanding count holds the slot
+   * - ``release_maint_wait``
+     - A maintenance line waiting for a free entry holds the release of its
+       slot
+
+``wake_rotate`` parks 24 reads of one list on a held slot behind reads and
+writes of their own lines. Completions then release one of them alone, which
+sets the pointer, and after that one entry below and one above it in each
+cycle, so that up to 11 entries wait below the pointer while higher ones are
+taken. The list is granted in append order once the hold ends, and that order
+must equal the round robin over the entries pending in each cycle, which the
+test computes from the completion cycles and the entries that the grants name.
+At least one take must pass over a lower pending entry.
+
 Formal proofs
 -------------
 
@@ -1151,14 +1244,6 @@ workers as there are cores. Each row's build gets one compile job while more
 rows wait than there are workers, and a share of the cores after that. Before
 the rows, every named test runs once on the models of ``make test``, and a row
 whose test fails there fails with it.
-
-Every row except M59 names its test. M59 makes the wake stage take the lowest
-pending entry unless every upper entry is pending. Only the full seed-2 run of
-the op table suite kills it, in ``four_cpl_merge``, and that test fails when
-run alone because its four completions then never meet in one cycle. M59
-fails ``make mutants`` until a test holds several entries pending in the wake
-stage, with the round-robin pointer above the lowest of them, long enough for
-``a_wake_bound`` to fire.
 
 A row costs one partial rebuild of its model and one short test. In the
 discovery runs on three shared cores a top-level row took about 75 processor

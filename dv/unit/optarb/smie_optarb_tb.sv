@@ -997,6 +997,7 @@ module smie_optarb_tb;
         "p8_same_id_burst",
         "four_cpl_merge",
         "wake_at_pick",
+        "wake_rotate",
         "list_back_to_back",
         "stale_wback",
         "refusal_flood",

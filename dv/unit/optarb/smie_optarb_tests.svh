@@ -649,6 +649,20 @@ task automatic test_p8_same_id_burst();
   end
 endtask
 
+// hand a waiting completion to another port
+function automatic void move_completion(int id, int port);
+  for (int p = 0; p < NUM_CPL_PORTS; p++) begin
+    for (int i = cpl_req[p].size() - 1; i >= 0; i--) begin
+      if (p != port && cpl_req[p][i] == id) begin
+        cpl_due[port].push_back(cpl_due[p][i]);
+        cpl_req[port].push_back(id);
+        cpl_due[p].delete(i);
+        cpl_req[p].delete(i);
+      end
+    end
+  end
+endfunction
+
 // four completions, a merge and a pick on one list in one cycle
 task automatic test_four_cpl_merge();
   int preds[4];
@@ -667,6 +681,9 @@ task automatic test_four_cpl_merge();
   preds[2] = add_request(3, OP_PWRITE, 6, 64'h9_0002, 3);
   preds[3] = add_request(3, OP_WRITE, 6, 64'h9_0003, 4);
   run_cycles(30);
+  foreach (preds[k]) wait_picked(preds[k], 100);
+  // the partial write takes the write path's port, which the model may have given to B
+  move_completion(preds[2], 2);
   // the fourth line gets a refusal behind its write
   begin
     int refusal;
@@ -741,6 +758,125 @@ task automatic test_wake_at_pick();
   end
   $display("  wake_at_pick: %0d appends beside a pop of the same list", hits);
   if (hits == 0) fail("no append met a pop of its list");
+endtask
+
+// entries released below and above the wake pointer leave w0 in round-robin order
+task automatic test_wake_rotate();
+  localparam int unsigned COUNT = 24;
+  localparam int unsigned PIVOT = 12;
+  int preds[COUNT];
+  int parked[COUNT];
+  bit listed[COUNT];
+  int granted[$];
+  int expected[$];
+  bit waiting[NUM_OPS];
+  int pointer;
+  int turns;
+  int left;
+  longint start;
+  cpl_min = 3000;
+  cpl_max = 3000;
+  trk_share = 1'b1;
+  slot_hold[30] = 1'b1;
+  for (int t = 28; t <= 30; t++) begin
+    slot_max_rd[t] = CAP_W'(255);
+    slot_max_wr[t] = CAP_W'(255);
+  end
+
+  // reads below the pivot complete on port 0, writes from the pivot on port 1
+  for (int i = 0; i < COUNT; i++) begin
+    if (i < PIVOT) preds[i] = add_request(0, OP_READ, 28, 64'h6_0000 + 16 * i, i);
+    else preds[i] = add_request(2, OP_WRITE, 29, 64'h6_0000 + 16 * i, i);
+  end
+  foreach (preds[i]) wait_picked(preds[i], 200);
+
+  // one list of reads, each parked behind its predecessor's line
+  for (int i = 0; i < COUNT; i++) parked[i] = add_request(1, OP_READ, 30, 64'h6_0000 + 16 * i, i);
+  for (int i = 0; i < 60 && !reqs[parked[COUNT-1]].merged; i++) step();
+  foreach (parked[i]) begin
+    if (!reqs[parked[i]].merged) fail($sformatf("parked read %0d never merged", i));
+    else if (reqs[parked[i]].ready_at_merge) fail($sformatf("read %0d merged ready", i));
+  end
+
+  // the pivot alone sets the pointer, then one entry below and one above it in each cycle
+  delay_completion(preds[PIVOT], 1);
+  for (int j = 0; j < PIVOT - 1; j++) begin
+    delay_completion(preds[j], 12 + j);
+    delay_completion(preds[PIVOT+1+j], 12 + j);
+  end
+  delay_completion(preds[PIVOT-1], 40);
+  run_cycles(80);
+  foreach (parked[i]) if (reqs[parked[i]].picked) fail("read of a held slot granted");
+  cpl_min = 5;
+  cpl_max = 20;
+  slot_hold[30] = 1'b0;
+  drain(5000);
+
+  // the list grants in append order, which is the order the entries left w0
+  foreach (listed[k]) listed[k] = 1'b0;
+  for (int i = 0; i < COUNT; i++) begin
+    int next;
+    next = -1;
+    foreach (parked[k]) begin
+      if (reqs[parked[k]].picked && !listed[k] &&
+          (next < 0 || reqs[parked[k]].t_pick < reqs[parked[next]].t_pick)) begin
+        next = k;
+      end
+    end
+    if (next < 0) begin
+      fail("read of the list never granted");
+      return;
+    end
+    listed[next] = 1'b1;
+    granted.push_back(parked[next]);
+  end
+
+  // round robin over the entries pending in each cycle, from the release of their predecessors
+  start = reqs[preds[0]].t_cpl;
+  foreach (preds[i]) if (reqs[preds[i]].t_cpl < start) start = reqs[preds[i]].t_cpl;
+  foreach (waiting[e]) waiting[e] = 1'b0;
+  pointer = -1;
+  turns = 0;
+  left = COUNT;
+  for (longint t = start; left > 0 && t < start + 200; t++) begin
+    int take;
+    int lowest;
+    int count;
+    foreach (preds[i]) if (reqs[preds[i]].t_cpl == t) waiting[reqs[parked[i]].op] = 1'b1;
+    take = -1;
+    lowest = -1;
+    count = 0;
+    for (int e = 0; e < NUM_OPS; e++) begin
+      if (waiting[e]) begin
+        count++;
+        if (lowest < 0) lowest = e;
+        if (take < 0 && e > pointer) take = e;
+      end
+    end
+    if (take < 0) take = lowest;
+    if (take < 0) continue;
+    if (pointer < 0 && count != 1) fail("first wake not alone, pointer unknown");
+    if (take != lowest) turns++;
+    waiting[take] = 1'b0;
+    expected.push_back(take);
+    pointer = take;
+    left--;
+  end
+
+  foreach (granted[k]) begin
+    if (k >= expected.size()) begin
+      fail("round robin model took fewer entries than the list granted");
+      break;
+    end
+    if (reqs[granted[k]].op != expected[k]) begin
+      fail($sformatf("wake %0d took op %0d, round robin gives op %0d", k, reqs[granted[k]].op,
+                     expected[k]));
+      break;
+    end
+  end
+  $display("  wake_rotate: %0d wakes, %0d taken above the pointer past a lower pending entry",
+           expected.size(), turns);
+  if (turns == 0) fail("pointer never stood above a pending entry");
 endtask
 
 // the initializer's single list takes a grant in consecutive cycles
@@ -956,6 +1092,7 @@ task automatic run_test(string name);
     "p8_same_id_burst": test_p8_same_id_burst();
     "four_cpl_merge": test_four_cpl_merge();
     "wake_at_pick": test_wake_at_pick();
+    "wake_rotate": test_wake_rotate();
     "list_back_to_back": test_list_back_to_back();
     "stale_wback": test_stale_wback();
     "refusal_flood": test_refusal_flood();
