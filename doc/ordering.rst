@@ -507,8 +507,8 @@ at the ports. The expected outcome is that of the full design.
        backlog. 45 cycles later ``correct`` of domain 1 on slot 25 puts its raw read in the
        maintenance register behind the backlog, and ``correct`` of domain 5 on an intact line X of
        slot 24 follows. Then ``slot_release`` of slot 24, ``slot_bind`` to domain 7 and ``key_load``
-       are issued, which takes about 60 cycles. The test fails if the raw read of domain 1 reaches
-       the memory before the key load has ended
+       are issued. With the earlier RTL these took about 60 cycles. The release now waits for
+       domain 5's raw read, so it ends only after the maintenance register is free
      - Domain 5's job ends STALE and line X has no downstream read. Domain 1's job ends FIXED
    * - M8
      - Per-job stale mark, replaced by the per-slot bit of the earlier RTL (message model, scenario 4,
@@ -525,8 +525,8 @@ at the ports. The expected outcome is that of the full design.
        RUNNING, slot 20 is bound to domain 3, loaded with a key, and ``correct`` of domain 3 runs on an
        intact line Y, weight 0
      - A's job ends STALE and X is not rewritten. B's job ends FIXED and Y is written back with a tag
-       under B's key. The read of X on slot 21 returns OKAY. The test fails if no delay leaves A's
-       write-back in flight
+       under B's key. The read of X on slot 21 returns OKAY. A release that ends while A's result
+       still reads RUNNING fails the test, because the release waits for A's write-back
    * - M9
      - Arbiter count covering the picks in flight (message model, scenario 1)
      - A partial write of port 1 on slot 1 is alone in its list. The list is picked twice before the

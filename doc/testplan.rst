@@ -205,10 +205,10 @@ model.
        raw read must not reach the memory under B's binding, and A's job ends
        STALE (case M7 of ``doc/ordering.rst``)
    * - ``top_model_m8``
-     - A release swept over the end of a limit 0 search leaves A's write-back
-       in the op table with the refused mark, behind a slow same-line read of
-       another slot. A job of domain B on the rebound slot must end FIXED
-       (case M8)
+     - A release swept over the end of a limit 0 search, with A's write-back
+       behind a slow same-line read of another slot. The release must not end
+       while A's write-back is in flight, and a job of domain B on the rebound
+       slot must end FIXED (case M8)
    * - ``top_search_stale``
      - A full write 2,000 cycles into a search of limit 2 gives STALE. A second
        job on the rewritten, intact line gives FIXED with data weight 0

@@ -67,10 +67,11 @@ class smie_model_m8_test extends smie_search_test;
           && released - release_start < 1000) begin
         smie_line_addr_t y;
 
-        // the write-back of A merged refused and waits behind the slow read
+        // a release must wait for a write-back issued before it, so ending with A still running
+        // is an error, and B's job is checked as well
         hits++;
-        $display("top_model_m8: release %0d cycles after the raw read left A's write-back in flight",
-                 offset);
+        env.error($sformatf(
+                  "the release at offset %0d ended while A's write-back was still in flight", offset));
         env.bind_slot(SlotJobs, PageB);
         env.load_key(SlotJobs, random_key(), random_key());
         y = damaged(SlotJobs, 300, '{}, '{});
@@ -88,8 +89,7 @@ class smie_model_m8_test extends smie_search_test;
         break;
       end
     end
-    if (hits == 0)
-      env.error("no release fell between the issue of A's write-back and its merge");
+    $display("top_model_m8: %0d releases ended with A's write-back in flight", hits);
     finish();
     foreach (hazards[i]) expect_okay(hazards[i], "read of a job line on the other slot");
   endtask
@@ -242,14 +242,12 @@ class smie_model_m7_test extends smie_search_test;
     key_done = env.ctl.cycle;
     $display("top_model_m7: release, bind and key load took %0d cycles", key_done - release_start);
 
-    // the test shows the fault only if the maintenance register was still held at this point
+    // A release that waits for A's raw read ends only after the maintenance register is free, so
+    // the order of the other raw read and the key load is reported, not checked
     while (dn_reads(y) == reads_before[PageOther] && env.ctl.cycle - start < 20000) env.cycles(1);
     other_raw = env.ctl.cycle;
-    if (other_raw <= key_done)
-      env.error($sformatf(
-                "the other raw read reached the memory %0d cycles before the key load ended",
-                key_done - other_raw
-                ));
+    $display("top_model_m7: the other raw read reached the memory at %0d, the key load ended at %0d",
+             other_raw, key_done);
     env.ddr.read_latency = 40;
     env.cycles(2000);
     if (dn_reads(x) != reads_before[PageA])

@@ -103,16 +103,23 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the default and the minimal
-build), `make elab` (Yosys reads the whole design of both builds and fails on a
-latch, combinational loop, undriven or multiply driven net), `make test` (the
-register header check, every unit testbench and the top-level tests on both
-builds, random initial state, assertions on), then side by side the planted
-faults of `dv/mutants/mutants.tsv` (`make mutants`), `make coverage` and
-`make formal`. Other targets: `make model` runs the Murphi models
-(installs the Debian package rumur if missing), `make synth`, `make synth-unit`
-and `make pnr` run the OpenROAD flow (see `syn/`), `make search-w3` runs one
-full weight-3 correction at the unit level and `make search-w3-top` one at the
-top level.
+build) and `make elab` (Yosys reads the whole design of both builds and fails on
+a latch, combinational loop, undriven or multiply driven net) niced beside
+`make test` (the register header check, every unit testbench and the top-level
+tests on both builds, random initial state, assertions on). Then it runs the
+planted faults of `dv/mutants/mutants.tsv` (`make mutants`), each against the
+one test the table names, with `make formal` beside them, and `make coverage`,
+which reports the coverage counters that the runs of `make test` wrote. It ends
+with the processor and wall time of every step and their total. Job counts
+follow the cores available (`nproc`, or `JOBS=<n>`). `make test` builds every
+model through one make job server and runs every test from one queue with one
+slot per core, and `make mutants` runs one row per core.
+
+Other targets: `make model` runs the Murphi models (installs the Debian package
+rumur if missing), `make synth`, `make synth-unit` and `make pnr` run the
+OpenROAD flow (see `syn/`), `make gate` runs the gate-level checks,
+`make search-w3` runs one full weight-3 correction at the unit level and
+`make search-w3-top` one at the top level.
 
 Verilator 5.052, slang, Yosys with `read_slang` and Python 3 are expected on the
 path, and ccache is used when present. Regenerating the vectors
