@@ -141,9 +141,15 @@ targets are the requirements' figures.
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level | | 22,372,038 | `make search-w3` |
+| Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job (commit ce7467e) | | 22,372,074 (PASS, 130 CPU minutes) | `make search-w3-top` |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
 | `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
+
+The synthesis figures below were measured before the job-owned stale level,
+the release wait for maintenance operations and the ingress tracker hold
+changed the op table, correction search, maintenance source and ingress, and
+`make synth` has not been rerun since.
 
 `make synth` synthesizes the full-size default build at 2,500 ps unit by unit
 and times the stitched netlist as one design before placement, at the slow
@@ -238,15 +244,25 @@ now.
   of `make test` after 44 minutes; the planted faults, `make coverage` and
   `make formal` follow side by side, and coverage builds its models from empty
   caches in about 35 CPU minutes.
-- A full weight-3 correction at the top level (`make search-w3-top`, about 22.4
-  million cycles) has not been run to its end. A run at low priority was
-  stopped after 26 minutes of processor time. In CI weight-3 jobs are started
-  and ended by a release or a reset.
-- The soak and corner tests leave these rules untested at the top level:
-  FAULT_DROPS saturating at 65,535, the order of two fault records filed in one
-  cycle, two key loads ending their drains in the same cycle, all 256 op table
-  entries live at once, and a record filed for the domain that owned the slot
-  at grant after a rebind.
+- The full weight-3 correction at the top level (`make search-w3-top`) ran
+  to its end on commit ce7467e, before the job epochs and the release changes
+  of the correction search. It has not been rerun on the current RTL. In CI
+  weight-3 jobs are started and ended by a release or a reset.
+- A fault record filed after its slot was released and bound to another domain
+  cannot happen, because a release waits for every operation of the slot
+  merged before it, writes until their downstream B. `top_fault_rebind` checks
+  the reachable case, records of reads and writes granted before the release
+  filed to the owner at grant.
+- The op table proof (`make formal`, `smie_optable`) closes at 4 entries and 2
+  slots. At 8 entries the induction step had not finished after 12 minutes.
+  That no merged operation is lost is argued from the proved invariants and the
+  wake stage proof, not proved as a liveness property.
+- The bound on the wait of a correction job after a FIXED result (206 cycles
+  plus the MAC input cycles taken by later reads and key writes) is derived,
+  not tested under load. In every test run it was 12 cycles.
+- A planted fault caught by a top-level test ends at 50 errors or at the cycle
+  watchdog, not at the first failing check, because the top-level testbench has
+  no stop at the first failure.
 - The AMBIGUOUS result needs two acceptances, which no chosen data can give, so
   `top_search_ambiguous` forces the search's acceptance signal for one cycle.
 - The initializer keeps at most 48 lines in flight, which holds it to about
@@ -269,13 +285,15 @@ now.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 50 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
-  equivalent with eqy (`dv/mutants/eqy/run.sh M26`) and two are waived with
-  their reasons (M29 and M58, loops that run one pass past the array ends of the
-  arbiter's last stage). Ten rows left the table because the op table rework
-  removed their lines, and one (an initializer generate loop run one page too
-  far) because slang refuses to elaborate it. Later draws added rows for the
-  new op table, arbiter, search, initializer, scrubber and maintenance source.
+- Of the 49 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+  equivalent with eqy (`dv/mutants/eqy/run.sh M26`, rerun after the ingress
+  tracker change) and two are waived with their reasons (M29 and M58, loops
+  that run one pass past the array ends of the arbiter's last stage). Ten rows
+  left the table because the op table rework removed their lines, one (an
+  initializer generate loop run one page too far) because slang refuses to
+  elaborate it, and one (M37) because the job epochs rewrote its line. Later
+  draws added rows for the new op table, arbiter, search, initializer,
+  scrubber and maintenance source.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
