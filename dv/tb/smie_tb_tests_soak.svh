@@ -136,7 +136,8 @@ class smie_soak_hook extends smie_sb_hook;
       key_done[s] = 1'b0;
       fuzzy_lines[s].delete();
     end
-    foreach (lands_expected[l]) lands_expected[l] = landed(l);
+    // every line that has landed so far, also one that no write of the test has counted yet
+    foreach (ddr.land_cycles[l]) lands_expected[l] = landed(l);
   endfunction
 endclass
 
