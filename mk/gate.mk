@@ -26,7 +26,7 @@ define gate_inputs
 	fi
 endef
 
-.PHONY: gate gate-reset gate-test
+.PHONY: gate gate-reset gate-reset-top gate-test
 
 # both checks run to their end, and either fails the target
 gate:
@@ -35,8 +35,87 @@ gate:
 	$(MAKE) -s gate-test || status=1; \
 	exit $$status
 
-# from X through reset in Icarus, then every control output must be known
+# Every unit of smie_top and the top-level glue, each from its own netlist, from X through reset
+# in Icarus (dv/gate/reset_tb.py writes each testbench). A unit uses its routed netlist when make
+# pnr has written one and its synthesized netlist otherwise, and port 0 of the ingress takes the
+# netlist of the smie_ingress layout run. A missing netlist fails the target.
+GATE_RESET = $(GATE_BUILD)/reset
+GATE_RESET_UNITS = smie_maint smie_init smie_scrub smie_search smie_optable smie_arb smie_keystore \
+  smie_tweak smie_mac smie_dnport smie_wpath smie_rverify smie_faultq smie_regs \
+  smie_ingress_port0 smie_ingress_port1 smie_ingress_port2 smie_ingress_port3 smie_top_glue
+GATE_RESULTS = $(BUILD)/syn/results/asap7/smie
+GATE_MODELS_ROUTED = dv/gate/smie_gate_macros.v $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) \
+  $(GATE_CELL_DIR)/empty.v
+gate_module = $(if $(filter smie_ingress_port%,$(1)),smie_ingress,$(if $(filter smie_top_glue,$(1)),smie_top,$(1)))
+gate_candidates = $(if $(filter smie_ingress_port0,$(1)),smie_ingress/6_final.v smie_ingress/1_2_yosys.v) \
+  $(if $(filter smie_top_glue,$(1)),,$(1)/6_final.v) $(1)/1_2_yosys.v
+# the glue stubs each unit as its check leaves it: control outputs known, qualified data unknown
+gate_stubs = $(foreach unit,$(filter-out smie_top_glue smie_ingress_port1 smie_ingress_port2 \
+  smie_ingress_port3,$(GATE_RESET_UNITS)),--stub $(GATE_RESET)/$(unit)/netlist.v=$(call gate_module,$(unit)))
+
 gate-reset:
+	@if [ -z "$$FLOW_HOME" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
+	  echo "gate: FLOW_HOME must name the flow directory of OpenROAD-flow-scripts"; exit 1; \
+	fi
+	@status=0; \
+	for unit in $(GATE_RESET_UNITS); do \
+	  $(MAKE) -s --no-print-directory gate-reset-unit-$$unit || status=1; \
+	done; \
+	echo "gate-reset summary"; \
+	for unit in $(GATE_RESET_UNITS); do \
+	  grep -h "^PASS gate_reset\|^FAIL gate_reset" $(GATE_RESET)/$$unit/result.txt 2>/dev/null || \
+	    echo "FAIL gate_reset $$unit: no result"; \
+	done; \
+	exit $$status
+
+gate-reset-unit-%:
+	@rm -rf $(GATE_RESET)/$*; mkdir -p $(GATE_RESET)/$*
+	@netlist=""; for candidate in $(call gate_candidates,$*); do \
+	  if [ -z "$$netlist" ] && [ -f $(GATE_RESULTS)/$$candidate ]; then netlist=$(GATE_RESULTS)/$$candidate; fi; \
+	done; \
+	if [ -z "$$netlist" ]; then \
+	  echo "FAIL gate_reset $*: no netlist ($(strip $(call gate_candidates,$*)) under $(GATE_RESULTS))" \
+	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
+	fi; \
+	echo "$$netlist" >$(GATE_RESET)/$*/netlist.txt; \
+	ln -s $(abspath .)/$$netlist $(GATE_RESET)/$*/netlist.v
+	@stubs=""; \
+	if [ $* = smie_top_glue ]; then \
+	  for unit in $(filter-out smie_top_glue,$(GATE_RESET_UNITS)); do \
+	    [ -f $(GATE_RESET)/$$unit/netlist.v ] || { \
+	      echo "FAIL gate_reset $*: the stubs need the netlist of $$unit, run its check first" \
+	        | tee $(GATE_RESET)/$*/result.txt; exit 1; }; \
+	  done; \
+	  stubs="$(gate_stubs) --stub-out $(GATE_RESET)/$*/stubs.v"; \
+	fi; \
+	python3 dv/gate/reset_tb.py --netlist $(GATE_RESET)/$*/netlist.v --module $(call gate_module,$*) \
+	  $$stubs --out $(GATE_RESET)/$*/tb.v --list >$(GATE_RESET)/$*/ports.txt || \
+	  { echo "FAIL gate_reset $*: no testbench" | tee $(GATE_RESET)/$*/result.txt; exit 1; }
+	@/usr/bin/time -f "compile %e s, %M KB peak" -o $(GATE_RESET)/$*/compile_time.txt \
+	  iverilog -g2012 -s smie_gate_reset_tb -o $(GATE_RESET)/$*/tb.vvp $(GATE_RESET)/$*/tb.v \
+	  $(wildcard $(GATE_RESET)/$*/stubs.v) $(GATE_MODELS_ROUTED) $(GATE_RESET)/$*/netlist.v \
+	  >$(GATE_RESET)/$*/compile.log 2>&1 || \
+	  { tail -20 $(GATE_RESET)/$*/compile.log; \
+	    echo "FAIL gate_reset $*: the netlist does not compile" | tee $(GATE_RESET)/$*/result.txt; exit 1; }
+	@if grep -q "expects .* bits\|[Uu]nknown module" $(GATE_RESET)/$*/compile.log; then \
+	  grep "expects .* bits\|[Uu]nknown module" $(GATE_RESET)/$*/compile.log | head; \
+	  echo "FAIL gate_reset $*: ports or cells differ from the netlist" | tee $(GATE_RESET)/$*/result.txt; \
+	  exit 1; \
+	fi
+	@/usr/bin/time -f "run %e s, %M KB peak" -o $(GATE_RESET)/$*/run_time.txt \
+	  vvp -n $(GATE_RESET)/$*/tb.vvp >$(GATE_RESET)/$*/reset.log 2>&1; \
+	grep "^unknown" $(GATE_RESET)/$*/reset.log | head -20; \
+	if grep -q "^PASS gate_reset" $(GATE_RESET)/$*/reset.log; then \
+	  echo "$$(grep -h '^PASS gate_reset' $(GATE_RESET)/$*/reset.log), netlist $$(cat $(GATE_RESET)/$*/netlist.txt)" \
+	    | tee $(GATE_RESET)/$*/result.txt; \
+	else \
+	  echo "FAIL gate_reset $*: $$(grep -h '^FAIL gate_reset' $(GATE_RESET)/$*/reset.log || echo 'no result, see reset.log')" \
+	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
+	fi
+
+# The whole stitched netlist in one Icarus run, with the hand-written harness of smie_top. Icarus
+# has not finished reading the netlist of the full design, so gate-reset checks unit by unit.
+gate-reset-top:
 	$(gate_inputs)
 	@mkdir -p $(GATE_BUILD)
 	@/usr/bin/time -f "gate-reset compile: %e s, %M KB peak" \

@@ -24,7 +24,8 @@ set line "$unit $stage"
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
-  append line [format " setup_%s %.1f hold_%s %.1f" $corner $setup $corner $hold]
+  set tns [total_negative_slack -max -corner $corner]
+  append line [format " setup_%s %.1f tns_%s %.1f hold_%s %.1f" $corner $setup $corner $tns $corner $hold]
   if { $setup < 0 } {
     lappend failures "setup slack at $corner"
   }
@@ -69,17 +70,23 @@ if { $stage != "synth" } {
   }
 
   # every signal net with two or more pins carries wire
+  set routed 0
   set unrouted 0
   foreach net [$block getNets] {
     if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
       continue
     }
     set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
-    if { $pins > 1 && [$net getWire] == "NULL" } {
+    if { $pins < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
       incr unrouted
+    } else {
+      incr routed
     }
   }
-  append line " unrouted $unrouted"
+  append line " routed $routed unrouted $unrouted"
   if { $unrouted > 0 } {
     lappend failures "unrouted nets"
   }

@@ -15,6 +15,15 @@ ifeq ($(SMIE_UNIT),smie_ingress)
 export VERILOG_TOP_PARAMS = PORT $(or $(SMIE_PORT),0)
 endif
 
+# Parts of the large units are laid out on their own, with the parameters their parent gives them.
+# The AES stage and S-box harnesses in syn/parts put registers around the combinational rounds.
+ifneq ($(SMIE_PARAMS),)
+export VERILOG_TOP_PARAMS = $(SMIE_PARAMS)
+endif
+ifneq ($(wildcard $(SMIE_ROOT)/syn/parts/$(SMIE_UNIT).sv),)
+export VERILOG_FILES += $(SMIE_ROOT)/syn/parts/$(SMIE_UNIT).sv
+endif
+
 # the full-design run synthesizes the top-level glue with every unit left as a black box
 ifneq ($(SMIE_BLACKBOXES),)
 export SYNTH_BLACKBOXES = $(SMIE_BLACKBOXES)
