@@ -12,17 +12,17 @@ module smie_syn_aes_stage
 
     input logic                          src_stage_valid,
     input logic [LANES-1:0][BLOCK_W-1:0] src_stage_state,
-    input logic [  KEY_W-1:0]            src_stage_key,
+    input logic [KEY_W-1:0]              src_stage_key,
 
     output logic                          stage_dst_valid_q,
     output logic [LANES-1:0][BLOCK_W-1:0] stage_dst_state_q,
-    output logic [  KEY_W-1:0]            stage_dst_key_q
+    output logic [KEY_W-1:0]              stage_dst_key_q
 );
 
   // previous stage registers
   logic                          stage_valid_q;
   logic [LANES-1:0][BLOCK_W-1:0] stage_state_q;
-  logic [  KEY_W-1:0]            stage_key_q;
+  logic [KEY_W-1:0]              stage_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,7 +41,7 @@ module smie_syn_aes_stage
 
   // key step and rounds
   logic [LANES-1:0][BLOCK_W-1:0] next_state;
-  logic [  KEY_W-1:0]            next_key;
+  logic [KEY_W-1:0]              next_key;
 
   smie_aes_key_step #(
       .ROUND(ROUND)
