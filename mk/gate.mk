@@ -109,7 +109,7 @@ gate-reset-unit-%:
 	  echo "$$(grep -h '^PASS gate_reset' $(GATE_RESET)/$*/reset.log), netlist $$(cat $(GATE_RESET)/$*/netlist.txt)" \
 	    | tee $(GATE_RESET)/$*/result.txt; \
 	else \
-	  echo "FAIL gate_reset $*: $$(grep -h '^FAIL gate_reset' $(GATE_RESET)/$*/reset.log || echo 'no result, see reset.log')" \
+	  { grep -h '^FAIL gate_reset' $(GATE_RESET)/$*/reset.log || echo "FAIL gate_reset $*: no result, see reset.log"; } \
 	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
 	fi
 

@@ -3,13 +3,15 @@
 # named <prefix>[_<suffix>] or starts with <prefix>_ and ends with _<suffix>. Qualified inputs are
 # driven X, as a neighbour's data bus may be, inputs with ready in their name are held high and
 # every other input low. After reset an output must be known in every cycle, except a qualified
-# one, which only needs to be known while one of its valid bits is high.
+# one, which only needs to be known while one of its valid bits is high. An AXI channel's valid
+# (s_axi_arvalid) qualifies the other fields of its channel in the same way.
 
 import argparse
 import re
 import sys
 
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+AXI_VALID = re.compile(r"^(\w+_axi_(?:aw|w|b|ar|r))valid$")
 HEADER = re.compile(r"^\s*module\s+(\\?\S+?)\s*\(")
 
 X_CYCLES = 4
@@ -54,9 +56,20 @@ def qualifiers(ports, direction):
         if "valid" in words[1:]:
             split = words.index("valid", 1)
             valids.append((name, "_".join(words[:split]), "_".join(words[split + 1:])))
+    # an AXI channel valid (m_axi_arvalid) qualifies the fields of its channel (m_axi_araddr)
+    channels = []
+    for name in names:
+        match = AXI_VALID.match(name)
+        if match:
+            channels.append((name, match.group(1)))
     result = {}
     for name in names:
-        if "valid" in name.split("_"):
+        if "valid" in name.split("_") or AXI_VALID.match(name):
+            continue
+        for valid, prefix in channels:
+            if name.startswith(prefix):
+                result[name] = valid
+        if name in result:
             continue
         best = None
         for valid, prefix, suffix in valids:
