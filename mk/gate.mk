@@ -38,7 +38,8 @@ gate:
 # Every unit of smie_top and the top-level glue, each from its own netlist, from X through reset
 # in Icarus (dv/gate/reset_tb.py writes each testbench). A unit uses its routed netlist when make
 # pnr has written one and its synthesized netlist otherwise, and port 0 of the ingress takes the
-# netlist of the smie_ingress layout run. A missing netlist fails the target.
+# netlist of the smie_ingress layout run. The glue runs with every unit replaced by a stub that
+# drives its outputs as the unit check leaves them. A missing netlist fails the target.
 GATE_RESET = $(GATE_BUILD)/reset
 GATE_RESET_UNITS = smie_maint smie_init smie_scrub smie_search smie_optable smie_arb smie_keystore \
   smie_tweak smie_mac smie_dnport smie_wpath smie_rverify smie_faultq smie_regs \
@@ -49,10 +50,6 @@ GATE_MODELS_ROUTED = dv/gate/smie_gate_macros.v $(wildcard $(GATE_CELL_DIR)/asap
 gate_module = $(if $(filter smie_ingress_port%,$(1)),smie_ingress,$(if $(filter smie_top_glue,$(1)),smie_top,$(1)))
 gate_candidates = $(if $(filter smie_ingress_port0,$(1)),smie_ingress/6_final.v smie_ingress/1_2_yosys.v) \
   $(if $(filter smie_top_glue,$(1)),,$(1)/6_final.v) $(1)/1_2_yosys.v
-# the glue stubs each unit as its check leaves it: control outputs known, qualified data unknown
-gate_stubs = $(foreach unit,$(filter-out smie_top_glue smie_ingress_port1 smie_ingress_port2 \
-  smie_ingress_port3,$(GATE_RESET_UNITS)),--stub $(GATE_RESET)/$(unit)/netlist.v=$(call gate_module,$(unit)))
-
 gate-reset:
 	@if [ -z "$$FLOW_HOME" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
 	  echo "gate: FLOW_HOME must name the flow directory of OpenROAD-flow-scripts"; exit 1; \
@@ -78,22 +75,19 @@ gate-reset-unit-%:
 	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
 	fi; \
 	echo "$$netlist" >$(GATE_RESET)/$*/netlist.txt; \
-	ln -s $(abspath .)/$$netlist $(GATE_RESET)/$*/netlist.v
+	ln -s "$$(readlink -f $$netlist)" $(GATE_RESET)/$*/netlist.v
 	@stubs=""; \
 	if [ $* = smie_top_glue ]; then \
-	  for unit in $(filter-out smie_top_glue,$(GATE_RESET_UNITS)); do \
-	    [ -f $(GATE_RESET)/$$unit/netlist.v ] || { \
-	      echo "FAIL gate_reset $*: the stubs need the netlist of $$unit, run its check first" \
-	        | tee $(GATE_RESET)/$*/result.txt; exit 1; }; \
-	  done; \
-	  stubs="$(gate_stubs) --stub-out $(GATE_RESET)/$*/stubs.v"; \
+	  rtlil=$(GATE_RESULTS)/smie_top_glue/1_1_yosys_canonicalize.rtlil; \
+	  [ -f $$rtlil ] || { echo "FAIL gate_reset $*: no $$rtlil" | tee $(GATE_RESET)/$*/result.txt; exit 1; }; \
+	  stubs="--stubs $$rtlil --stub-out $(GATE_RESET)/$*/stubs.v"; \
 	fi; \
 	python3 dv/gate/reset_tb.py --netlist $(GATE_RESET)/$*/netlist.v --module $(call gate_module,$*) \
 	  $$stubs --out $(GATE_RESET)/$*/tb.v --list >$(GATE_RESET)/$*/ports.txt || \
 	  { echo "FAIL gate_reset $*: no testbench" | tee $(GATE_RESET)/$*/result.txt; exit 1; }
 	@/usr/bin/time -f "compile %e s, %M KB peak" -o $(GATE_RESET)/$*/compile_time.txt \
 	  iverilog -g2012 -s smie_gate_reset_tb -o $(GATE_RESET)/$*/tb.vvp $(GATE_RESET)/$*/tb.v \
-	  $(wildcard $(GATE_RESET)/$*/stubs.v) $(GATE_MODELS_ROUTED) $(GATE_RESET)/$*/netlist.v \
+	  $$([ -f $(GATE_RESET)/$*/stubs.v ] && echo $(GATE_RESET)/$*/stubs.v) $(GATE_MODELS_ROUTED) $(GATE_RESET)/$*/netlist.v \
 	  >$(GATE_RESET)/$*/compile.log 2>&1 || \
 	  { tail -20 $(GATE_RESET)/$*/compile.log; \
 	    echo "FAIL gate_reset $*: the netlist does not compile" | tee $(GATE_RESET)/$*/result.txt; exit 1; }

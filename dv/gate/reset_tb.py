@@ -94,7 +94,55 @@ def input_value(name, width, qualified):
     return f"{{{width}{{1'b0}}}}"
 
 
-def stub(module, ports):
+def read_blackboxes(path, prefix):
+    # ports of the black-box modules of a Yosys RTLIL file whose names start with prefix
+    modules = {}
+    blackbox = False
+    current = None
+    with open(path, errors="replace") as rtlil:
+        for line in rtlil:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "attribute" and words[1:] == ["\\blackbox", "1"]:
+                blackbox = True
+            elif words[0] == "module":
+                name = words[1].lstrip("\\")
+                current = name if blackbox and name.startswith(prefix) else None
+                if current:
+                    modules[current] = []
+                blackbox = False
+            elif words[0] == "end":
+                current = None
+            elif current and words[0] == "wire":
+                width = int(words[words.index("width") + 1]) if "width" in words else 1
+                for kind in ("input", "output", "inout"):
+                    if kind in words:
+                        index = int(words[words.index(kind) + 1])
+                        modules[current].append((index, kind, words[-1].lstrip("\\"), width))
+    return {name: [port[1:] for port in sorted(ports)] for name, ports in modules.items()}
+
+
+def instance_parameters(path, module):
+    # parameter names that the glue netlist passes to a black box
+    names = []
+    inside = False
+    with open(path, errors="replace") as netlist:
+        for line in netlist:
+            if not inside and re.match(rf"^\s*{module}\s+#\(", line):
+                inside = True
+                continue
+            if inside:
+                match = re.match(r"^\s*\.(\w+)\(", line)
+                if match:
+                    if match.group(1) not in names:
+                        names.append(match.group(1))
+                elif line.strip().startswith(")"):
+                    inside = False
+    return names
+
+
+def stub(module, ports, parameters):
     # a black-box unit of the glue netlist: unknown before reset, then control outputs low (or
     # high for a ready) and qualified outputs unknown
     qualified = qualifiers(ports, "output")
@@ -103,6 +151,8 @@ def stub(module, ports):
         f"    {kind} wire {f'[{width - 1}:0] ' if width > 1 else ''}{name}" for kind, name, width in ports))
     lines.append(");")
     lines.append("")
+    for name in parameters:
+        lines.append(f"  parameter {name} = 0;")
     lines.append("  wire reset_known = (rst_n === 1'b0) || (rst_n === 1'b1);")
     lines.append("")
     for kind, name, width in ports:
@@ -196,8 +246,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--module", required=True)
-    parser.add_argument("--stub", action="append", default=[], metavar="NETLIST=MODULE",
-                        help="a unit netlist whose top module is written as a black-box stub")
+    parser.add_argument("--stubs", metavar="RTLIL",
+                        help="the glue synthesis RTLIL, whose smie_ black boxes are written as stubs")
     parser.add_argument("--out", required=True)
     parser.add_argument("--stub-out")
     parser.add_argument("--list", action="store_true", help="print the qualified outputs")
@@ -207,14 +257,18 @@ def main():
         ports = read_ports(args.netlist, args.module)
         text = testbench(args.module, ports)
         stubs = []
-        for entry in args.stub:
-            netlist, module = entry.rsplit("=", 1)
-            stubs.append(stub(module, read_ports(netlist, module)))
+        if args.stubs:
+            blackboxes = read_blackboxes(args.stubs, "smie_")
+            if not blackboxes:
+                raise ValueError(f"{args.stubs}: no black boxes")
+            for module, ports in sorted(blackboxes.items()):
+                parameters = instance_parameters(args.netlist, module)
+                stubs.append(stub(module, ports, parameters))
     except (OSError, ValueError) as error:
         print(f"reset_tb: {error}", file=sys.stderr)
         return 1
     if stubs and not args.stub_out:
-        print("reset_tb: --stub needs --stub-out", file=sys.stderr)
+        print("reset_tb: --stubs needs --stub-out", file=sys.stderr)
         return 1
 
     with open(args.out, "w") as out:
