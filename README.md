@@ -207,9 +207,17 @@ at the sizes listed in `doc/testplan.rst`. The op table as a whole is not
 proved, because its sizes are package constants.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, because
-the MAC alone is close to 290,000 cells. Units under 40,000 cells go through
-routing with `make pnr`, and the larger ones are timed after synthesis only
-(`make synth-unit SYN_UNIT=<unit>`). Arrays over 4,096 bits map to the
+the MAC alone is close to 290,000 cells. `make pnr` takes the units under
+50,000 cells through routing and extraction whole, with port 0 of the ingress
+standing for the four. `make pnr-parts` lays out parts of the larger units at
+the parameters their parents give them: the AES stage of
+`syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
+last stage of the tweak and search pipelines), the S-box between two registers
+at 16 and 4 bytes, and `smie_optable_merge`, `smie_optable_wake`,
+`smie_optable_lists`, `smie_arb_group` and `smie_arb_source`. The full-size
+figures stay those of `make synth`. `syn/pnr_report.py` prints one row per run
+from the flow's reports and fails on a missing report or a line it cannot
+read. Arrays over 4,096 bits map to the
 platform's fakeram and fakeregfile macros, except the op table's line CAM
 (256 x 34), compared in every cycle, and the ready-list head and tail tables
 (1,025 x 8), written up to three times in one cycle, which stay flops. After
@@ -228,17 +236,29 @@ now.
   maps with ABC's area script because the speed script had not finished after
   57 minutes of CPU time. The arbiter's worst path (78 pins) and the MAC's (82
   pins) are past 30 gate levels, although both keep more than 500 ps of slack.
-- The gate-level checks of `make gate` (`mk/gate.mk`) have not passed on
-  the full netlist of 1.6 million cells. Icarus was stopped after 39 minutes
-  and 10 GB while compiling it for the reset check, and the Verilator build of
-  the top-level test, which verilates each unit's netlist alone, had not
-  finished when these figures were written.
-- `make pnr` has routed `smie_faultq`, `smie_init`, `smie_maint` and
-  `smie_scrub` with no negative slack and no router violation. The other units
-  under 40,000 cells (`smie_dnport`, `smie_regs`, `smie_rverify`,
-  `smie_keystore`) and the parts of `smie_ingress` (47,196 cells) and
-  `smie_wpath` (42,739) were not completed, and the units past 40,000 cells are
-  timed after synthesis only.
+- Layout misses its release figure. Of the units laid out whole, only
+  `smie_faultq`, `smie_init`, `smie_maint` and `smie_scrub` have been routed
+  (in an earlier round) with no negative slack and no router violation. In the
+  latest round, on a shared machine, `smie_rverify` (14,453 cells) reached
+  detailed routing after 2 hours 14 minutes with +290.0 ps of setup slack at WC
+  and +57.0 ps of hold slack after global routing, and was stopped in its first
+  routing pass to keep two layouts within their memory allowance. `smie_dnport`
+  (26,120 cells) reached the second routing pass with 4,915 open violations and
+  +811.5 ps of setup slack after global routing, and was stopped at the end of
+  the round. `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress` and the
+  parts of `make pnr-parts` were not started. These are the best figures of two
+  attempts.
+- `make gate-reset` passes for the glue of `smie_top` and for 14 of the 18 unit
+  netlists (`smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`,
+  `smie_rverify`, `smie_dnport`, `smie_keystore`, `smie_regs`, `smie_wpath`,
+  `smie_tweak` and the four ingress ports), all of them synthesized netlists of
+  the RTL before the latest ingress, op table and search changes. It fails
+  because `smie_arb`, `smie_mac`, `smie_search` and `smie_optable` have no
+  netlist. `make gate-test` on the stitched netlist has not been run, because it
+  needs `make synth` of the whole design. In the round before, Icarus was
+  stopped after 39 minutes and 10 GB while compiling the stitched netlist, and
+  the per-unit Verilator build had not finished. These are the best figures of
+  two attempts.
 - `make ci` misses its aim of half an hour. A clean run of `.ci/run` with an
   empty HOME, on 8 cores shared with layout and gate-level runs, reached the end
   of `make test` after 44 minutes; the planted faults, `make coverage` and
