@@ -198,8 +198,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - The search drives one stale level per job. Merge stage 1 records the job
        of each unmarked write-back by slot, and the arbiter reads the level of
        the recorded job
-     - ``top_search_wback_isolation``, unit test ``stale_wback``,
-       ``search_wback_refuse_own_a``
+     - ``top_search_wback_isolation``, ``top_model_m8``, unit test
+       ``stale_wback``, ``search_wback_refuse_own_a``
    * - 24
      - An init line of slot 12 waits in the initializer's request register while
        the maintenance source holds a request of another slot behind an arrival
@@ -210,7 +210,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - The release query also counts maintenance entries with the refused mark,
        maintenance arrivals in merge stages 0 and 1, and the requests in the
        maintenance source and its clients' request registers
-     - ``top_release_maint_pending`` (both builds), unit test
+     - ``top_model_m7``, ``top_release_maint_pending`` (both builds), unit test
        ``release_maint_wait``, ``a_release_nothing_left``
    * - 25
      - With a 1-bit job epoch, a release from the host page leaves job 1's raw
