@@ -38,13 +38,15 @@ module smie_optable_formal
   smie_ctx_t                  refuse;
   logic       [          1:0] append_valid;
   smie_list_t [          1:0] append_list;
-  logic       [NUM_SLOTS-1:0] wback_stale;
+  logic       [NUM_DOMAINS-1:0] job_stale;
+  logic       [NUM_SLOTS-1:0] maint_pending;
   logic                       slot_live;
   logic       [   TIME_W-1:0] ingress_time;
 
-  // The stale ports only pass through the op table, so they are tied off and kept out of the
-  // proof.
-  assign wback_stale = '0;
+  // The stale levels only pick the refusal of a write-back and the pending maintenance slots only
+  // feed the release query, so both are tied off and kept out of the proof.
+  assign job_stale = '0;
+  assign maint_pending = '0;
 
   smie_optable u_dut (
       .clk                          (clk),
@@ -56,7 +58,7 @@ module smie_optable_formal
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
-      .search_optable_wback_stale   (wback_stale),
+      .search_optable_job_stale     (job_stale),
       .optable_arb_wback_stale      (),
       .optable_arb_append_valid     (append_valid),
       .optable_arb_append_list      (append_list),
@@ -73,6 +75,7 @@ module smie_optable_formal
       .dnport_optable_cpl_wr_op     (cpl_op[1]),
       .wpath_optable_cpl_valid      (cpl_valid[2]),
       .wpath_optable_cpl_op         (cpl_op[2]),
+      .maint_optable_slot_pending   (maint_pending),
       .keystore_optable_query_slot  (query_slot),
       .optable_keystore_slot_live   (slot_live)
   );
