@@ -144,6 +144,8 @@ targets are the requirements' figures.
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job (commit ce7467e) | | 22,372,074 (PASS, 130 CPU minutes) | `make search-w3-top` |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 53aa23d, 2026-12-21 | at most 30 minutes | 14.7 minutes, 98.7 CPU minutes | `.ci/run` (`make ci`) |
+| Same confined to 2 cores (`taskset -c 0,1`) on a shared machine, commit 1c5fc76, 2026-12-21 | at most 150 CPU minutes | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 | `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
 
 The synthesis figures below were measured before the job-owned stale level,
@@ -186,25 +188,28 @@ Cells and area are each unit's own synthesis report; the slack and paths come
 from the stitched design (`make synth`). The op table maps with ABC's area
 script (`syn/config.mk`), and every other unit with the flow's speed script.
 
-`make test` ends with 124,194 passed and 0 failed checks. The unit testbenches
-count individual checks (crypto 99,209, key store and registers 24,032, correction
-search 544, register header 218) or tests (ingress and downstream port 23, op
-table and arbiter 27 on each of two seeds, write path and read verifier 17), and
-the top-level suite counts 82 tests on the default build and 15 on the minimal
-build. `make lint` and `make elab` are clean on both builds. The
-false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and 1.7e-12
-for weight limits 1, 2 and 3.
+`make test` ends with 124,280 passed and 0 failed checks. The unit testbenches
+count individual checks (crypto 99,209, key store and registers 24,032,
+correction search 608, register header 218) or tests (ingress and downstream
+port 24, op table and arbiter 29 on each of two seeds, write path and read
+verifier 17), and the top-level suite counts 93 tests on the default build and
+21 on the minimal build. `make lint` and `make elab` are clean on both builds.
+The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
+1.7e-12 for weight limits 1, 2 and 3.
 
-`make coverage` measures 100.0% of the counted lines and 100.0% of the branches
-of `rtl/*.sv` over every test suite, after four waivers with their reasons in
-`dv/coverage_waivers.txt` (99.4% and 98.8% without them), and every one of the
+`make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
+branches (1,079) of `rtl/*.sv` over every test suite, after four waivers of 13
+counters with their reasons in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
 block and branch counters, as `doc/testplan.rst` defines them; expression and
-toggle coverage are not measured. `make formal` proves eight properties of the
-FIFO, the read order, the ready lists, the wake stages, the key use count, the
-fault queue, the arbiter group and the maintenance pick, every one unbounded,
-at the sizes listed in `doc/testplan.rst`. The op table as a whole is not
-proved, because its sizes are package constants.
+toggle coverage are not measured. `make formal` runs nine proofs: the FIFO, the
+read order, the ready lists, the wake stages, the key use count, the fault
+queue, the arbiter group, the maintenance pick and the whole op table (answer
+order per line and per ID, single answers, the list bound and the merge into a
+freed entry, at 4 entries and 2 slots), every one unbounded, at the sizes
+listed in `doc/testplan.rst`. `make mutants` kills 46 of the 49 planted faults
+with the one test each row names; M26 is proved equivalent and M29 and M58 are
+waived.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, because
 the MAC alone is close to 290,000 cells. `make pnr` takes the units under
@@ -259,11 +264,6 @@ now.
   stopped after 39 minutes and 10 GB while compiling the stitched netlist, and
   the per-unit Verilator build had not finished. These are the best figures of
   two attempts.
-- `make ci` misses its aim of half an hour. A clean run of `.ci/run` with an
-  empty HOME, on 8 cores shared with layout and gate-level runs, reached the end
-  of `make test` after 44 minutes; the planted faults, `make coverage` and
-  `make formal` follow side by side, and coverage builds its models from empty
-  caches in about 35 CPU minutes.
 - The full weight-3 correction at the top level (`make search-w3-top`) ran
   to its end on commit ce7467e, before the job epochs and the release changes
   of the correction search. It has not been rerun on the current RTL. In CI
