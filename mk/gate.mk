@@ -26,6 +26,15 @@ define gate_inputs
 	fi
 endef
 
+# A netlist is used only when the RTL stamp beside it matches the tree (syn/rtl_stamp.py check for
+# the flow variables $(1) and the stamp $(2)). The reason for a refusal is left in stamp_reason.
+gate_stamp = stamp_reason=$$(set -o pipefail; { $(call syn_stamp,$(1),check --stamp $(2)); } 2>&1 | tail -1)
+
+define gate_stamp_top
+	@$(call gate_stamp,SMIE_UNIT=smie_top,$(dir $(GATE_NETLIST))smie_rtl_stamp.txt) || \
+	  { echo "FAIL gate_test smie_top: $${stamp_reason#rtl_stamp: }"; exit 1; }
+endef
+
 .PHONY: gate gate-reset gate-reset-top gate-test
 
 # both checks run to their end, and either fails the target
@@ -38,7 +47,9 @@ gate:
 # Every unit of smie_top and the top-level glue, each from its own netlist, from X through reset
 # in Icarus (dv/gate/reset_tb.py writes each testbench). A unit uses its routed netlist when make
 # pnr has written one and its synthesized netlist otherwise, and port 0 of the ingress takes the
-# netlist of the smie_ingress layout run. The glue runs with every unit replaced by a stub that
+# netlist of the smie_ingress layout run. A netlist is refused when its stamp is missing or differs
+# from the tree, and a routed netlist also when it is older than the synthesized one beside it,
+# whose stamp it would otherwise borrow. The glue runs with every unit replaced by a stub that
 # drives its outputs as the unit check leaves them. A missing netlist fails the target.
 GATE_RESET = $(GATE_BUILD)/reset
 GATE_RESET_UNITS = smie_maint smie_init smie_scrub smie_search smie_optable smie_arb smie_keystore \
@@ -75,7 +86,14 @@ gate-reset-unit-%:
 	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
 	fi; \
 	echo "$$netlist" >$(GATE_RESET)/$*/netlist.txt; \
-	ln -s "$$(readlink -f $$netlist)" $(GATE_RESET)/$*/netlist.v
+	ln -s "$$(readlink -f $$netlist)" $(GATE_RESET)/$*/netlist.v; \
+	folder=$$(dirname $$netlist); \
+	if [ $$(basename $$netlist) = 6_final.v ] && [ $$netlist -ot $$folder/1_2_yosys.v ]; then \
+	  echo "FAIL gate_reset $*: $$netlist is older than $$folder/1_2_yosys.v and its stamp" \
+	    | tee $(GATE_RESET)/$*/result.txt; exit 1; \
+	fi; \
+	$(call gate_stamp,$(call syn_variant_vars,$*),$$folder/smie_rtl_stamp.txt) || \
+	  { echo "FAIL gate_reset $*: $${stamp_reason#rtl_stamp: }" | tee $(GATE_RESET)/$*/result.txt; exit 1; }
 	@stubs=""; \
 	if [ $* = smie_top_glue ]; then \
 	  rtlil=$(GATE_RESULTS)/smie_top_glue/1_1_yosys_canonicalize.rtlil; \
@@ -143,6 +161,7 @@ GATE_VERILATOR = verilator -Wno-fatal -Wno-lint -Wno-style --x-initial unique --
 $(GATE_BUILD)/smie_tb: $(wildcard $(GATE_NETLIST)) dv/gate/smie_gate_macros.v \
   dv/gate/smie_gate_flops.v $(GATE_PKGS) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 	$(gate_inputs)
+	$(gate_stamp_top)
 	@rm -rf $(GATE_SPLIT) $(GATE_OBJ)/top
 	@mkdir -p $(GATE_SPLIT) $(GATE_OBJ)/top
 	@awk -v dir=$(GATE_SPLIT) \
@@ -177,6 +196,7 @@ $(GATE_BUILD)/smie_tb: $(wildcard $(GATE_NETLIST)) dv/gate/smie_gate_macros.v \
 
 gate-test: $(GATE_BUILD)/smie_tb
 	$(gate_inputs)
+	$(gate_stamp_top)
 	@/usr/bin/time -f "gate-test run: %e s, %M KB peak" -o $(GATE_BUILD)/test_run_time.txt \
 	  $(GATE_BUILD)/smie_tb +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
 	  +verilator+rand+reset+2 >$(GATE_BUILD)/test.log 2>&1; \
