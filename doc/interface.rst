@@ -225,9 +225,9 @@ transfers outstanding at the same time do not share an ID or a line, because
 same-line operations are performed one after another. Responses may return in
 any order, and each outstanding ID must be answered once. A response with an ID
 that is not outstanding is a protocol error, after which the behaviour is not
-defined. ``m_axi_bready`` is always high.
-``m_axi_rready`` can fall while the MAC input serves a partial-write merge or
-while a key is being written.
+defined. ``m_axi_bready`` is high except while the block is held in reset.
+``m_axi_rready`` is also low then, and it can fall while the MAC input serves a
+partial-write merge or while a key is being written.
 
 Operations
 ----------
@@ -687,7 +687,7 @@ Opcode    Name              Runs in
 6         FAULT_POP         Register block, about four cycles
 7         CORRECT           Correction search
 8         SCRUB_REGION      Scrubber
-0, 9-15   none              Completes at once with BAD_ARG
+0, 9-15   none              Register block, completes with BAD_ARG
 ========  ================  ===============================================
 
 ====  ===============  ===========================================================
@@ -703,8 +703,9 @@ Code  Name             Meaning
 
 A page owns a slot when the slot is bound to the page's domain. The host page
 owns the slots bound to domain 0. The key staging words of a page are cleared
-when its KEY_LOAD is handed to the key store, whatever the final status, and
-must be written again for the next KEY_LOAD.
+when the page hands a KEY_LOAD, SLOT_BIND or SLOT_RELEASE to the key store,
+whatever the final status. Firmware therefore writes them for each KEY_LOAD,
+after any SLOT_BIND or SLOT_RELEASE issued on the same page.
 
 key_load
 ~~~~~~~~
@@ -913,7 +914,7 @@ Status        Case
 OK            Job accepted, result RUNNING
 NOT_OWNER     The slot is not bound to the page's domain
 BUSY          The domain's previous job is still RUNNING
-BAD_ARG       The slot has no key
+BAD_ARG       The slot has no key, or a release of the slot is in progress
 UNSUPPORTED   Build without the search, and ``CORRECT_RESULT`` reads
               UNSUPPORTED
 ============  ================================================================
