@@ -26,7 +26,7 @@ Units
      - Job
    * - Ingress (x4)
      - ``smie_ingress``, ``smie_ingress_rd``, ``smie_ingress_wr``,
-       ``smie_ingress_order``, ``smie_ingress_rr``
+       ``smie_ingress_order``, ``smie_ingress_rr``, ``smie_ingress_lowest``
      - AXI4 slave. Trackers, arrival queue with timestamps, burst answers, per-ID
        response order, R and B output buffers
    * - Op table
@@ -68,9 +68,10 @@ Units
    * - Registers
      - ``smie_regs``, ``smie_regs_pkg``
      - APB slave, eight pages, command sequencing, interrupts
-   * - Initializer, scrubber, correction search
-     - ``smie_init``, ``smie_scrub``, ``smie_search``
-     - Maintenance jobs sharing the maintenance source
+   * - Maintenance source, initializer, scrubber, correction search
+     - ``smie_maint``, ``smie_init``, ``smie_scrub``, ``smie_search`` and
+       its modules (see `Correction search`_)
+     - Maintenance jobs and the source they share
    * - Shared
      - ``smie_pkg``, ``smie_aes_round``, ``smie_aes_key_step``, ``smie_sbox``,
        ``smie_ram_1p``, ``smie_ram_1r1w``, ``smie_fifo``, ``smie_rst_sync``
@@ -120,9 +121,12 @@ the ID links, and AXI leaves other requests unordered.
 
 The requirements place same-line serialization in a 64-entry address table.
 Here it is done by the line compare array of the op table itself, which holds
-the line of every one of the 256 entries. A separate table would need its own
-allocation, a stall when full and a second compare for every merge, and the
-op table already compares every entry in every cycle for the ID links.
+the line of every one of the 256 entries. An operation stays on its line from
+merge until its downstream response, about 150 cycles with a 120-cycle memory,
+so a table of 64 lines would hold the engine to about 0.42 lines per cycle. A
+separate table would also need its own allocation, a stall when full and a
+second compare for every merge, and the op table already compares every entry
+in every cycle for the ID links.
 
 Ready lists
 ^^^^^^^^^^^
@@ -421,8 +425,9 @@ terms with single-cost operations and is not starved by them, and over any
 interval the MAC pipeline is offered no more lines than it can take plus the
 cap.
 
-The estimates below count two-input gate levels from register to register and
-are checked by synthesis.
+The estimates below count two-input gate levels from register to register.
+They have not been compared stage by stage with the synthesized netlist, whose
+report gives only the worst path into each unit.
 
 .. list-table::
    :header-rows: 1
@@ -640,8 +645,9 @@ KEYLOAD                 Sets hold, waits four cycles for picks in flight, waits
                         sets key valid, clears hold
 RELEASE                 Sets closing, waits four cycles, waits until the key-use
                         count is zero, writes zeros into all copies, clears key
-                        valid, waits until the op table reports no live
-                        unrefused entry of the slot, clears bound and closing
+                        valid, waits until the op table's release query
+                        (``optable_keystore_slot_live``) no longer reports the
+                        slot, clears bound and closing
 Zeroization             After reset, writes zeros into all 64 rows of each
                         copy, then raises ``keystore_top_ready``
 ======================  ========================================================
@@ -731,7 +737,8 @@ issued all its lines ends with OK once the last one has ended.
 Alone, the initializer is bound by its 48 lines in flight over a round trip of
 about 170 cycles with a 120-cycle memory (maintenance register, merge, arbiter,
 tweak, write-tag queue, MAC, write queue, memory). The rate measured by
-``top_init_rate`` is 0.282 lines per cycle for a 2,048-line job. Under full
+``top_init_rate`` in ``make test`` is 0.282 lines per cycle for a 2,048-line
+job. Under full
 upstream load with all weights at 1 the source is owed a fifth of the MAC
 slots, but the longer round trip of a loaded write queue leaves the job at
 0.110 lines per cycle.
@@ -861,12 +868,13 @@ stall.
 ======  =============  ============  ==============  =======================
 w       Candidates     Setups        Engine cycles   CMD to result, unit
 ======  =============  ============  ==============  =======================
-1       513            2             515             715 (measured)
-2       131,329        513           131,842         132,048 (measured)
+1       513            2             515             724 (measured)
+2       131,329        513           131,842         132,042 (measured)
 3       22,370,049     1,788         22,371,837      22,372,038 (measured)
 ======  =============  ============  ==============  =======================
 
-The last column was measured in the unit testbench with a raw read returning
+The last column was measured in the unit testbench (``make test-search`` for
+weights 1 and 2, ``make search-w3`` for weight 3) with a raw read returning
 about 135 cycles after the request, and includes the prologue (about 30 cycles),
 the drain of the last candidates (22 cycles) and the write-back's grant. At the
 top level the raw read takes about 140 cycles, so a weight-2 job ends about
