@@ -8,6 +8,134 @@ command result, and a scoreboard compares them. Tests are chosen with
 ``+TEST=<name>`` on one Verilator build per configuration and run from random
 initial state with assertions on. ``mk/dv.mk`` lists every test with its seed.
 
+Data path tests
+---------------
+
+``model_vectors`` runs first and drives no design. It checks the AES model of
+the testbench against the 1,036 AES vectors, and its tweak and tag construction
+against the 3,000 tag vectors, of ``dv/tests/cases``, which
+``scripts/gen_vectors.py`` writes with Python's cryptography package
+(``make crypto-vectors``). Every other test relies on that model.
+
+Each test below ends by waiting until every request is answered and then
+compares the memory contents and the fault records of all eight domains with
+the model. The tests marked so also run on the minimal build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_port0`` to ``top_port3``
+     - 300 requests on one port alone, half of them writes and a tenth of the
+       writes partial, over two slots, the second with caps of 4 reads and 2
+       writes. The memory answers after 40 (reads) and 30 (writes) cycles with
+       30 cycles of jitter, the master takes responses in 70% of the cycles
+       and the memory is ready in 80%. ``top_port0`` also runs on the minimal
+       build and is the gate-level test
+   * - ``top_random_mixed``
+     - 400 requests per port over eight slots of three domains with different
+       weights and caps, 45% writes of which 15% are partial, on six IDs, with
+       memory jitter and ready rates of 80% upstream and 85% downstream. Four
+       lines carry a data or tag flip, and requests of an unbound slot are
+       mixed in, none of which may reach the memory. Default and minimal builds
+   * - ``top_random_init``
+     - ``top_random_mixed`` with ready rates of 50% upstream and 60%
+       downstream
+   * - ``top_read_after_write``
+     - On every port a write, a read of its line on the same port and one on
+       the next port. Then eight write and read pairs of one line on one ID,
+       rotating over the ports
+   * - ``top_read_behind_write``
+     - A write, two reads, a second write and a third read of each of four
+       lines from different ports, with a write latency of 300 cycles, so that
+       the reads wait behind the writes
+   * - ``top_bit_flip``
+     - Reads of lines with one data flip, one tag flip, two data flips, one
+       data and two tag flips, and four data flips give five answers with
+       SLVERR, poison and a READ record. Intact lines read OKAY. Default and
+       minimal builds
+   * - ``top_fault_overflow``
+     - ``irq[2]`` rises with the first records and falls when the queue is
+       popped empty. 21 more records leave 16 queued, OVERFLOW set and 5
+       drops, while domain 6 holds its one record
+   * - ``top_unbound_slot``
+     - Reads, full writes and partial writes of an unbound slot and of a bound
+       slot without a key, among requests of a usable slot, are answered with
+       SLVERR and never reach the memory
+   * - ``top_burst``
+     - 24 read and write bursts of 2 to 8 beats between single requests with
+       the same IDs on four ports. No line of a burst reaches the memory
+   * - ``top_key_reload``
+     - ``key_load`` of a slot while at least 16 of its 20 reads are in flight
+       at a read latency of 250 cycles. Every read returns OKAY. Afterwards a
+       line written under the new key passes and an older line fails. Default
+       and minimal builds
+   * - ``top_partial_write``
+     - Two partial writes and a read of each of eight lines from different
+       ports. Partial writes of a line with a data flip and of one with a tag
+       flip are answered with SLVERR and file PWRITE records. Default and
+       minimal builds
+   * - ``top_w_dep_read``
+     - On every port a write whose W data the master sends only after a later
+       read has returned, once to another line and once to the same line with
+       the same ID. The read is not held back by the write
+   * - ``top_unbound_first_cycle``
+     - Requests of a free slot right after reset are refused. Then requests of
+       the free slot and of a usable slot alternate on one line, and the
+       refusals keep the line's order
+   * - ``top_bind_refused``
+     - ``slot_bind`` with a weight, read cap or write cap of zero, from a page
+       other than the host page, or to a second domain is refused, and a bind
+       to the same domain updates the slot. ``port_weight`` with a weight of
+       zero or port 5 is refused. ``SLOT_STATUS`` shows the binding only on the
+       host and owner pages, and requests of the refused slots are answered
+       with SLVERR
+   * - ``top_release_rebind``
+     - ``slot_release`` of a slot with caps of 1 while at least 8 of its
+       requests are open, then a bind to another domain with a new key. The
+       old lines fail under the new key, and a line written by the new owner
+       reads OKAY
+   * - ``top_refused_between``
+     - On each of eight lines, requests of an unbound slot and a partial write
+       of a slot without a key between a write and a read of a usable slot.
+       The refusals keep their place and the read returns the written data
+   * - ``top_release_busy``
+     - ``slot_release`` of a slot while its master keeps issuing requests. The
+       release completes, and the later requests are refused
+   * - ``top_pwrite_progress``
+     - Port 0 offers 150 partial writes while ports 1 to 3 offer 800 reads and
+       full writes each at a memory latency of 120 cycles. At least 40 partial
+       writes must be answered before the other ports finish
+   * - ``top_keyload_rready_stall``
+     - A master holds RREADY low on a verified read of one slot. A
+       ``key_load`` of another slot completes once that slot's own reads are
+       answered, while the ``key_load`` of the held slot waits until the read
+       is taken 3,000 cycles later. The same for ``slot_release``
+   * - ``top_reset_mid``
+     - Reset in the middle of an APB ``key_load``, with requests open on every
+       port and downstream. No port is ready and no valid output or ``irq`` is
+       high during reset and zeroization. A read and a write on every port and
+       an APB read offered then complete in the first ready cycle, and the
+       requests are refused because every slot is free. The same keys and
+       traffic follow. Default and minimal builds
+   * - ``top_first_cycle``
+     - No port and no PREADY is ready while ``rst_n`` is low, and no AR or AW
+       is taken within 64 cycles after ``rst_n`` rises, while the key store
+       zeroizes. The requests offered at the release are then refused, because
+       their slots are free, and normal traffic follows. Default and minimal
+       builds
+   * - ``top_dn_error``
+     - RRESP errors on three reads and BRESP errors on two writes among reads
+       of another slot, with their DN_READ and DN_WRITE records
+
+``top_model_m1`` to ``top_model_m8``, ``top_model_m10`` and ``top_model_p1`` to
+``top_model_p6`` are the directed tests of the model counterexamples of the
+same names in ``doc/ordering.rst``. Cases M9, P7 and P8 are covered by
+``top_model_p5`` and the op table unit tests ``p7_consecutive`` and
+``p8_same_id_burst``.
+
 Targets
 -------
 
@@ -320,10 +448,11 @@ result polled without pause and a memory latency of 120 cycles. It prints
 target. ``top_search_w1_time`` prints the same figure for limit 1. A job of limit
 3 (22,370,049 candidates) is too long for CI. ``make search-w3-top`` runs
 ``top_search_w3_time``, one full fix of three data flips in three blocks, and
-prints its cycle count. It has not yet been run to the end, which at the
-simulation speed of ``top_search_w2_time`` takes about two hours. Within CI,
-jobs of limit 3 are only started and then ended by a release of their slot or
-by reset.
+prints its cycle count. It was run to its end once, on commit ce7467e, before
+the job epochs and the release changes of the correction search, and took about
+130 processor minutes. It has not been run on the current RTL. Within CI, jobs
+of limit 3 are only started and then ended by a release of their slot or by
+reset.
 
 Initializer and scrubber
 ------------------------
@@ -694,6 +823,75 @@ with the port trackers full, after the maintenance source has added its
 operations and after the masters take B, and fails when the peak is below 256.
 The netlist has no such name, so a gate-level build reads -1.
 
+Unit testbenches
+----------------
+
+The hardest units also have testbenches of their own in ``dv/unit``, each run
+by ``make test`` through its own target from random initial state with the
+bound checkers of its units. Expected values come from a model in the
+testbench or from the vectors. A testbench ends with one line of passed and
+failed checks or tests, and ``+stop_at_failure`` ends it at the first failing
+check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Target
+     - Testbench and units
+     - Stimulus and checks
+   * - ``test-crypto``
+     - ``smie_crypto_tb``: an AES round pipeline, ``smie_tweak`` and
+       ``smie_mac``
+     - The FIPS-197 example vectors of ``dv/tests/fixtures`` and the AES
+       vectors through the round pipeline. The tag vectors through the tweak
+       and MAC pipelines on all three MAC inputs, first directed, then with
+       the key copies blocked at the start, then with random gaps and blocks,
+       flipped stored tags and stale generations. Every MAC output is checked
+       for its tag, context, compare, syndrome, input priority and a latency
+       of 21 cycles. One run
+   * - ``test-keystore``
+     - ``smie_keystore_tb`` and ``smie_regs_tb``, each also built as the
+       minimal build: ``smie_keystore`` and ``smie_regs``
+     - A model of the slot table checks bind, key load and release with
+       operations in flight, the drains, the completions and the key copies
+       through every read port. The register testbench checks the map,
+       unmapped offsets, the host registers from other pages, key staging,
+       the command statuses, port weights and the hand-over of init, scrub and
+       correct jobs in the order of their CMD writes
+   * - ``test-ingress``
+     - ``smie_ingress_tb`` with ``smie_dnport_utb``: ``smie_ingress`` and
+       ``smie_dnport``
+     - 24 tests: ``single_read``, ``read_errors``, ``writes``, ``read_order``,
+       ``write_order``, ``bursts``, ``w_before_aw``, ``w_after_read``,
+       ``backpressure``, ``enable``, ``tracker_limits``, ``arrival_order``,
+       ``dnport_reads``, ``dnport_read_limit``, ``dnport_writes``,
+       ``dnport_write_limit``, ``dnport_mac_stall``, ``dnport_write_error``,
+       ``burst_mixed``, ``same_id_stream``, ``reset_mid_traffic``,
+       ``random_traffic``, ``tracker_hold`` and ``dnport_reset``
+   * - ``test-optarb``
+     - ``smie_optarb_tb``: ``smie_optable`` and ``smie_arb``
+     - See below
+   * - ``test-wrv``
+     - ``smie_wrv_tb``: ``smie_wpath``, ``smie_rverify`` and ``smie_faultq``
+     - 17 tests: ``write_to_queue``, ``init_line``, ``merge_by_strobe``,
+       ``merge_backpressure``, ``pwrite_refusal``, ``refused_writes``,
+       ``write_random``, ``read_bypass_latency``, ``read_order_hold``,
+       ``read_verdicts``, ``refused_reads``, ``read_random_release``,
+       ``fault_filing``, ``faultq_two_filings``, ``faultq_overflow``,
+       ``faultq_random`` and ``faultq_drop_saturation``. The merge is checked
+       against a byte merge of the testbench
+   * - ``test-search``
+     - ``smie_search_tb``: ``smie_search``
+     - 14 tests: ``prologue``, ``bits``, ``weight0``, ``ambiguous``,
+       ``dn_err``, ``stale_search``, ``stale_raw``, ``stale_wback``,
+       ``epoch``, ``reset``, ``budget``, ``turns``, ``w3_start`` and
+       ``w3_resume``. The testbench enumerates the candidates itself and
+       checks every compared candidate, and stands in for the key store, op
+       table, maintenance source, MAC pipeline and write path. ``budget``
+       prints the cycles of a weight-2 and a weight-1 job. ``make search-w3``
+       runs one full weight-3 job outside CI
+
 Op table and arbiter unit tests
 -------------------------------
 
@@ -777,6 +975,10 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
    * - ``release_maint_wait``
      - A maintenance line waiting for a free entry holds the release of its
        slot
+   * - ``release_maint_marked``
+     - A maintenance line of a closing slot merges with the refused mark
+       behind a same-line write of another slot, keeps the slot live until it
+       is refused, and is never granted
 
 ``wake_rotate`` parks 24 reads of one list on a held slot behind reads and
 writes of their own lines. Completions then release one of them alone, which
@@ -1009,10 +1211,10 @@ translation of the registers are written that way.
      - ``make coverage``
      - Target
    * - Lines
-     - 100.0% (2,692 of 2,692), 99.4% before the waivers
+     - 100.0% (2,737 of 2,737) after the waivers
      - At least 90%
    * - Branches
-     - 100.0% (1,056 of 1,056), 98.8% before the waivers
+     - 100.0% (1,079 of 1,079) after the waivers
      - At least 90%
    * - Cover points
      - 30 of 30 hit
@@ -1021,19 +1223,21 @@ translation of the registers are written that way.
 The counters change no result of a top-level test or of the unit testbenches
 other than the search. Verilator draws the random initial value of each
 variable from a hash of its name, so the values do not depend on what else a
-build holds, and the testbenches carry no counters. The logs of all 97
-top-level runs and of the crypto, key store, ingress, op table and write path
-testbenches are the same with and without counters, figures included. The
-search testbench draws its random numbers in another order when the model has
-counters: its weight-2 job took 132,043 cycles instead of 132,045, with the
-same 544 checks passing. Its test model is therefore built without counters,
-and ``make coverage`` builds a second search model with them and runs the
-search suite once more.
+build holds, and the testbenches carry no counters. This was compared when the
+suite had 97 top-level runs, and has not been repeated on the 114 runs of the
+current suite. The logs of those 97 runs and of the crypto, key store, ingress,
+op table and write path testbenches were the same with and without counters,
+figures included. The search testbench draws its random numbers in another
+order when the model has counters: its weight-2 job took 132,043 cycles instead
+of 132,045, with the same 544 checks passing (the suite has 608 checks now).
+Its test model is therefore built without counters, and ``make coverage``
+builds a second search model with them and runs the search suite once more.
 
 The counters make the top-level model about 1.6 times slower, which the shared
 build more than repays. Measured in ``make test`` on three cores of a shared
-machine, building every model with counters took 2,400 processor seconds and
-the runs 890, of which the 97 top-level runs took 757 (461 without counters).
+machine, at 97 top-level runs, building every model with counters took 2,400
+processor seconds and the runs 890, of which the top-level runs took 757 (461
+without counters).
 A second set of models and runs for coverage alone, as before, took about 35
 processor minutes to build and 10 to run. ``make coverage`` now takes about 3
 processor minutes, nearly all of it the search model, and 5 seconds to merge
@@ -1285,7 +1489,11 @@ optimization.
 ``gate-reset`` checks every unit of ``smie_top`` and the glue of ``smie_top``,
 each from its own netlist, in Icarus (``-g2012``). A unit uses its routed
 netlist when ``make pnr`` has written one and its synthesized netlist
-otherwise, and a missing netlist fails the target. ``dv/gate/reset_tb.py``
+otherwise, and a missing netlist fails the target. ``make synth`` writes beside
+every netlist a stamp of the RTL files, parameters and defines it was made from
+(``syn/rtl_stamp.py``). Both checks fail on a netlist whose stamp is missing or
+differs from the tree, and ``gate-reset`` also on a routed netlist older than
+the synthesized one beside it. ``dv/gate/reset_tb.py``
 writes the testbench of each netlist from its port list (the testbenches in
 ``dv/gate/`` are generated by it). Data inputs that come with their own valid
 are driven X, inputs named ready are held high and every other input is held
