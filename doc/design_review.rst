@@ -92,7 +92,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Major
      - A refused operation still waits for its hazard and ID predecessors and
        skips only weight, cap, credit and MAC-slot conditions
-     - ``top_refused_between``, unit tests ``refuse_chain`` and ``refuse_id``
+     - ``top_refused_between``, op table unit tests ``refuse_chain`` and
+       ``refuse_id``
    * - 10
      - A read verified under the old key waits for same-ID order, the key load
        completes, and the line is then released clean after the load
@@ -106,14 +107,15 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Major
      - Any head is eligible while the meter holds a token, and the full cost is
        subtracted at the pick, so the meter may reach -1
-     - ``top_pwrite_progress``, unit test ``pwrite_meter``, ``top_fairness``
+     - ``top_pwrite_progress``, op table unit test ``pwrite_meter``,
+       ``top_fairness``
    * - 12
      - A master keeps sending requests on a slot being released. Each new
        operation of the slot counts as live, and the release does not complete
      - Major
      - Operations merged after the release began are marked refused, stay
        refused after a rebind, and are not counted by the release
-     - ``top_release_busy``, unit test ``release_live``
+     - ``top_release_busy``, op table unit test ``release_live``
    * - 13
      - A partial write that fails its check, or a refused write, marks a running
        search stale although the line never changed, and a partial write's
@@ -131,7 +133,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Critical
      - Refusals and normal picks share the six-way deficit round robin of a2
        (five sources and the refusal list), and a refusal is charged one slot
-     - Unit tests ``refusal_flood`` and ``refuse_rotation``,
+     - Op table unit tests ``refusal_flood`` and ``refuse_rotation``,
        ``top_release_busy``
    * - 15
      - The fairness example owed port 2 0.40 MAC slots per cycle with all five
@@ -145,14 +147,14 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Minor
      - The wait on an append is released by the predecessor in w1, and w0 takes
        that successor next, one entry per cycle
-     - Unit tests ``p8_same_id_burst`` and ``list_back_to_back``
+     - Op table unit tests ``p8_same_id_burst`` and ``list_back_to_back``
    * - 17
      - SLOT_BIND lowers ``max_rd`` from 24 to 4 with 20 reads outstanding, and a2
        still grants from the cap room a0 saw
      - Minor
      - a2 compares the current cap with the outstanding count and a capped pick
        in flight
-     - Unit test ``cap_lowered``
+     - Op table unit test ``cap_lowered``
    * - 18
      - A write-back is picked normal, a key-load hold rises one cycle later, and
        the search reports STALE although the line is written
@@ -165,7 +167,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        slot had become usable, and the job hung
      - Major
      - a2 rechecks the condition a0 used: slot not usable, or stale write-back
-     - Unit test ``stale_wback``
+     - Op table unit test ``stale_wback``
    * - 20
      - Reset named no stage valid bits, so an unreset a2 candidate could pick an
        empty list and read the unreset head table
@@ -173,14 +175,14 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Every stage valid bit, count, pointer, deficit, credit and history
        register is reset, and the head, next and field tables are read only
        behind a valid or nonempty bit
-     - Unit test ``release_reset``, ``top_reset_mid``
+     - Op table unit test ``release_reset``, ``top_reset_mid``
    * - 21
      - Two write-backs of different slots append in one cycle on the two lanes,
        and both lanes append to a list whose only entry g1 pops
      - Minor
      - Write-backs use one list per slot, and the lane-W entry becomes the head
        ahead of the lane-M entry
-     - Unit tests ``four_cpl_merge`` and ``wake_at_pick``
+     - Op table unit tests ``four_cpl_merge`` and ``wake_at_pick``
    * - 22
      - An init line or write-back of a releasing slot waits unmerged while the
        op table is full, the release completes, and the line merges unmarked
@@ -188,7 +190,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Major
      - The release query also reports the maintenance arrival of the slot
        until it merges, which it does with the refused mark
-     - Unit test ``release_maint_wait``
+     - Op table unit test ``release_maint_wait``
    * - 23
      - Domain A's write-back of slot 12 parks behind a held same-line read while
        slot 12 is released, rebound to domain B and loaded. A's stale level,
@@ -198,8 +200,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - The search drives one stale level per job. Merge stage 1 records the job
        of each unmarked write-back by slot, and the arbiter reads the level of
        the recorded job
-     - ``top_search_wback_isolation``, ``top_model_m8``, unit test
-       ``stale_wback``, ``search_wback_refuse_own_a``
+     - ``top_search_wback_isolation``, ``top_model_m8``, op table and search
+       unit tests ``stale_wback``, ``search_wback_refuse_own_a``
    * - 24
      - An init line of slot 12 waits in the initializer's request register while
        the maintenance source holds a request of another slot behind an arrival
@@ -210,8 +212,9 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - The release query also counts maintenance entries with the refused mark,
        maintenance arrivals in merge stages 0 and 1, and the requests in the
        maintenance source and its clients' request registers
-     - ``top_model_m7``, ``top_release_maint_pending`` (both builds), unit test
-       ``release_maint_wait``, ``a_release_nothing_left``
+     - ``top_model_m7``, ``top_release_maint_pending`` (both builds), op table
+       unit tests ``release_maint_wait`` and ``release_maint_marked``,
+       ``a_release_nothing_left``
    * - 25
      - With a 1-bit job epoch, a release from the host page leaves job 1's raw
        read parked behind another domain's held same-line write. Job 2 runs on
@@ -221,7 +224,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - A 2-bit epoch, and each job takes the lowest epoch without a raw read in
        flight. Raw reads are tracked by domain and epoch until their MAC output
        or refusal, and at most three epochs of a domain are busy
-     - ``top_search_release_wait``, unit test ``epoch``,
+     - ``top_search_release_wait``, search unit test ``epoch``,
        ``search_epoch_free_a``, ``search_ended_raw_a``
    * - 26
      - The budget of 192 upstream, 40 init, 8 scrub and 16 search entries
