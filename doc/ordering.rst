@@ -375,7 +375,10 @@ rule that the models depend on was then removed on its own, and the counterexamp
 produced became a directed test. Cases M1 to M6 come from the message model before the ready lists,
 M7 to M10 from the ready-list message model, P1 to P6 from the pipeline model before the ready lists,
 and P7 and P8 from the ready-list pipeline model (scenario 1). The stimulus gives the order of events
-at the ports. The expected outcome is that of the full design.
+at the ports. The expected outcome is that of the full design. The directed tests of M1 to M6 and P1
+to P6 are the top-level tests ``top_model_m1`` to ``top_model_m6`` and ``top_model_p1`` to
+``top_model_p6``, and those of P7 and P8 are the op table unit tests ``p7_consecutive`` and
+``p8_same_id_burst``. The rows of M7 to M10 name their tests.
 
 .. list-table::
    :header-rows: 1
