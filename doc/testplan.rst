@@ -426,7 +426,8 @@ cycles after the raw line returns, which falls inside the 513 candidates of the
 job while the injected flip of data bit 3 has already been accepted. The signal
 is then forced to 0 for one cycle and released, because a released variable
 keeps its forced value until its driver runs again. This is the only test that
-reaches into the design.
+drives a signal inside the design, and ``top_optable_full`` the only one that
+reads one (see `Full op table`_).
 
 Sharing and timing
 ~~~~~~~~~~~~~~~~~~
