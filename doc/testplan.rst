@@ -373,6 +373,20 @@ model.
        read must reach the memory within ``raw_read_bound`` (400) cycles of its
        CMD write, because the domain has no earlier job that ended before its
        raw read was answered, and the job ends FIXED
+   * - ``top_search_fixed_wait_load``
+     - A job of limit 1 ends FIXED, and the domain writes its next ``correct``,
+       whose arguments are already in place, in the access after the FIXED
+       read. Four rounds at each of ten loads: no traffic, key loads on pages 5
+       to 7 one after another or three at once after that CMD, and reads of
+       other slots from every port at mean gaps of 7 and 3 cycles or back to
+       back, at memory latencies of 10, 40 and 120 cycles. The first
+       write-back's grant is taken as the FIXED read or its AW, whichever comes
+       first. The second raw read must reach the memory within 206 cycles of
+       it, or of its own CMD when later, plus one cycle per downstream read
+       sent from 8 cycles before the last RUNNING read and answered before that
+       AR, 3 cycles per key (two for each key load running then) and the 400
+       cycles of ``raw_read_bound``. Both jobs end FIXED, and the first
+       write-back holds the corrected line
 
 The stale tests make the outcome certain rather than leaving it to the rule
 that a write during RUNNING may fall on either side of the write-back. The write

@@ -348,6 +348,10 @@ class smie_tests;
         smie_search_release_wait_test t = new(name);
         return t;
       end
+      "top_search_fixed_wait_load": begin
+        smie_search_fixed_wait_test t = new(name);
+        return t;
+      end
       "top_release_maint_pending": begin
         smie_release_maint_pending_test t = new(name);
         return t;

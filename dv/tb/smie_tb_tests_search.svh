@@ -869,3 +869,354 @@ class smie_search_unsupported_test extends smie_search_test;
     finish();
   endtask
 endclass
+
+class smie_search_fixed_wait_test extends smie_search_test;
+  typedef struct {
+    string name;
+    int    read_gap;
+    bit    key_loads;
+    bit    key_burst;
+    int    latency;
+  } load_t;
+
+  typedef struct {
+    longint written;
+    longint done;
+  } key_load_t;
+
+  int        owner           = 1;
+  int        job_slot_a      = 12;
+  int        traffic_dom     = 4;
+  int        key_pages   [3] = '{5, 6, 7};
+  int        key_slots   [3] = '{45, 46, 47};
+  int        rounds          = 4;
+  int        wait_bound      = 206;
+  int        key_cycles      = 3;
+
+  // the raw read's own way from the end of the wait to the memory, as top_search_release_wait
+  // allows a raw read that waits for nothing
+  int        raw_read_bound  = 400;
+
+  // reads counted from this many cycles before the last RUNNING read, for the result register
+  int        grant_margin    = 8;
+
+  load_t     loads       [$];
+  int        read_gap;
+  bit        key_loading;
+  bit        key_loader_done;
+  key_load_t key_history [$];
+  int        round_index;
+  longint    worst_wait  [$];
+  longint    worst_cmd   [$];
+  longint    worst_bound [$];
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 300000;
+    loads = '{
+        '{"idle", -1, 1'b0, 1'b0, 40},
+        '{"key loads", -1, 1'b1, 1'b0, 40},
+        '{"key bursts", -1, 1'b0, 1'b1, 40},
+        '{"reads gap 7 and key loads", 7, 1'b1, 1'b0, 40},
+        '{"reads gap 3 and key loads", 3, 1'b1, 1'b0, 40},
+        '{"read flood and key loads", 0, 1'b1, 1'b0, 40},
+        '{"read flood and key bursts", 0, 1'b0, 1'b1, 40},
+        '{"read flood", 0, 1'b0, 1'b0, 40},
+        '{"read flood and key bursts, latency 10", 0, 1'b0, 1'b1, 10},
+        '{"read flood and key loads, latency 120", 0, 1'b1, 1'b0, 120}
+    };
+  endfunction
+
+  function int traffic_slot(int port);
+    return 56 + port;
+  endfunction
+
+  function void offer(int port);
+    void'(env.read(port, traffic_slot(port), wide_line(traffic_slot(port)), $urandom_range(31),
+                   $urandom_range(2 * read_gap)));
+  endfunction
+
+  function smie_ddr_op first_read(smie_line_addr_t line, longint from);
+    foreach (env.ddr.rd_trace[i])
+      if (env.ddr.rd_trace[i].line == line && env.ddr.rd_trace[i].start_cycle >= from)
+        return env.ddr.rd_trace[i];
+    return null;
+  endfunction
+
+  function longint first_write(smie_line_addr_t line, longint from);
+    foreach (env.ddr.wr_trace[i])
+      if (env.ddr.wr_trace[i].line == line && env.ddr.wr_trace[i].start_cycle >= from)
+        return env.ddr.wr_trace[i].start_cycle;
+    return -1;
+  endfunction
+
+  // downstream reads sent from one cycle on and answered before another, from the end of the trace
+  function int reads_between(longint from_cycle, longint end_cycle);
+    int count = 0;
+    for (int i = env.ddr.rd_trace.size() - 1; i >= 0; i--) begin
+      smie_ddr_op op = env.ddr.rd_trace[i];
+      if (op.start_cycle < from_cycle) break;
+      if (op.done_cycle >= 0 && op.done_cycle < end_cycle) count++;
+    end
+    return count;
+  endfunction
+
+  function int key_loads_between(longint from_cycle, longint end_cycle);
+    int count = 0;
+    foreach (key_history[i])
+      if (key_history[i].written <= end_cycle &&
+          (key_history[i].done < 0 || key_history[i].done >= from_cycle))
+        count++;
+    return count;
+  endfunction
+
+  // each page loads fresh keys into its own idle slot, one command after the other
+  task key_loader();
+    int k = 0;
+    key_loader_done = 1'b0;
+    while (key_loading) begin
+      int page = key_pages[k%3];
+      int slot = key_slots[k%3];
+      smie_blk_t k1 = random_key();
+      smie_blk_t k2 = random_key();
+      key_load_t entry;
+      bit [31:0] value;
+      longint start;
+      for (int w = 0; w < 4; w++) begin
+        env.apb.write(page, REG_KEY1_0 + 12'(4 * w), k1[32*w+:32]);
+        env.apb.write(page, REG_KEY2_0 + 12'(4 * w), k2[32*w+:32]);
+      end
+      env.apb.write(page, REG_CMD, 32'(CMD_KEY_LOAD));
+      entry.written = env.apb.done_cycle;
+      entry.done = -1;
+      key_history.push_back(entry);
+      start = env.ctl.cycle;
+      do env.apb.read(page, REG_CMD_STATUS, value);
+      while ((value & CMD_STATUS_BUSY_MASK) != 0 && env.ctl.cycle - start < 5000);
+      key_history[$].done = env.apb.done_cycle;
+      if (value != 32'(STATUS_OK))
+        env.error($sformatf("key_load of slot %0d on page %0d reads CMD_STATUS %h", slot, page,
+                            value));
+      else env.model.load_key(slot, k1, k2);
+      k++;
+    end
+    key_loader_done = 1'b1;
+  endtask
+
+  task stage_keys(output smie_blk_t k1[3], output smie_blk_t k2[3]);
+    for (int k = 0; k < 3; k++) begin
+      k1[k] = random_key();
+      k2[k] = random_key();
+      for (int w = 0; w < 4; w++) begin
+        env.apb.write(key_pages[k], REG_KEY1_0 + 12'(4 * w), k1[k][32*w+:32]);
+        env.apb.write(key_pages[k], REG_KEY2_0 + 12'(4 * w), k2[k][32*w+:32]);
+      end
+    end
+  endtask
+
+  // three key loads started back to back, then each polled to its end
+  task key_burst(smie_blk_t k1[3], smie_blk_t k2[3]);
+    int first = key_history.size();
+    for (int k = 0; k < 3; k++) begin
+      key_load_t entry;
+      env.apb.write(key_pages[k], REG_CMD, 32'(CMD_KEY_LOAD));
+      entry.written = env.apb.done_cycle;
+      entry.done = -1;
+      key_history.push_back(entry);
+    end
+    for (int k = 0; k < 3; k++) begin
+      bit [31:0] value;
+      longint start = env.ctl.cycle;
+      do env.apb.read(key_pages[k], REG_CMD_STATUS, value);
+      while ((value & CMD_STATUS_BUSY_MASK) != 0 && env.ctl.cycle - start < 5000);
+      key_history[first+k].done = env.apb.done_cycle;
+      if (value != 32'(STATUS_OK))
+        env.error($sformatf("key_load of slot %0d reads CMD_STATUS %h", key_slots[k], value));
+      else env.model.load_key(key_slots[k], k1[k], k2[k]);
+    end
+  endtask
+
+  task stage_job(int page, int slot, smie_line_addr_t line, int max_weight, int hint[$]);
+    bit [39:0] addr = {line, 6'b0};
+    expected[page] = search.predict(slot, line, max_weight, hint);
+    job_slot[page] = slot;
+    job_line[page] = line;
+    reads_before[page] = dn_reads(line);
+    lands_before[page] = dn_lands(line);
+    resp_before[page] = dn_responses(line);
+    env.apb.write(page, REG_ARG_SLOT, 32'(slot));
+    env.apb.write(page, REG_ARG_BASE_LO, addr[31:0]);
+    env.apb.write(page, REG_ARG_BASE_HI, 32'(addr[39:32]));
+    env.apb.write(page, REG_ARG_MAX_WEIGHT, 32'(max_weight));
+  endtask
+
+  // the first job's write-back, whose flips the second job's CMD has already cleared
+  task check_first(smie_search_expect e, smie_line_addr_t line, int lands, int reads, string what);
+    smie_mem_line_t written = env.ddr.peek(line);
+    bit [511:0] data = e.raw.data ^ e.mask();
+    bit [63:0] tag = env.model.tag_of(job_slot_a, line, data);
+    if (dn_lands(line) != lands + 1 || dn_reads(line) != reads + 1)
+      env.error($sformatf("%s: %0d downstream writes and %0d reads of line %0h, expected 1 and 1",
+                          what, dn_lands(line) - lands, dn_reads(line) - reads, line));
+    if (written.data != data || written.tag != tag)
+      env.error($sformatf("%s: write-back %h/%h, expected %h/%h", what, written.data[63:0],
+                          written.tag, data[63:0], tag));
+    search.apply(job_slot_a, line, e);
+  endtask
+
+  task run_round(int level, ref smie_line_addr_t fixed[$]);
+    string label = $sformatf("%s, round %0d", loads[level].name, round_index);
+    int bit_first = $urandom_range(511);
+    int bit_second = $urandom_range(511);
+    smie_line_addr_t first = damaged(job_slot_a, 2 * round_index, '{bit_first}, '{});
+    smie_line_addr_t second = damaged(job_slot_a, 2 * round_index + 1, '{bit_second}, '{});
+    smie_search_expect e;
+    smie_ddr_op raw_first, raw_second;
+    smie_blk_t k1[3], k2[3];
+    int lands_first, reads_first, status = -1, reads_counted, keys_counted;
+    bit [31:0] value;
+    longint first_cmd, last_running = -1, fixed_seen, second_cmd, wback_aw, grant_latest, start;
+    longint counted_from, bound, waited, from_cmd, allowed;
+    round_index++;
+    env.cycles($urandom_range(63));
+
+    // the first job, then the second one's arguments while it runs
+    start_job(owner, job_slot_a, first, 1, '{bit_first});
+    first_cmd = job_start[owner];
+    e = expected[owner];
+    lands_first = lands_before[owner];
+    reads_first = reads_before[owner];
+    if (e.code != int'(CORRECT_FIXED)) env.error($sformatf("%s: model predicts %s", label, e.show()));
+    stage_job(owner, job_slot_a, second, 1, '{bit_second});
+    if (expected[owner].code != int'(CORRECT_FIXED))
+      env.error($sformatf("%s: model predicts %s for the second job", label,
+                          expected[owner].show()));
+    if (loads[level].key_burst) stage_keys(k1, k2);
+
+    // the result polled without pause, and the next CMD written right after FIXED
+    start = env.ctl.cycle;
+    forever begin
+      env.apb.read(owner, REG_CORRECT_RESULT, value);
+      if (value != 32'(CORRECT_RUNNING) || env.ctl.cycle - start > 20000) break;
+      last_running = env.apb.done_cycle;
+    end
+    fixed_seen = env.apb.done_cycle;
+    if (value != e.result_word()) begin
+      env.error($sformatf("%s: first job reads %h, expected %h", label, value, e.result_word()));
+      return;
+    end
+    env.apb.write(owner, REG_CMD, 32'(CMD_CORRECT));
+    second_cmd = env.apb.done_cycle;
+    job_start[owner] = second_cmd;
+    if (loads[level].key_burst) key_burst(k1, k2);
+    for (int i = 0; i < 200 && status < 0; i++) begin
+      env.apb.read(owner, REG_CMD_STATUS, value);
+      if ((value & CMD_STATUS_BUSY_MASK) == 0) status = int'(value & CMD_STATUS_CODE_MASK);
+    end
+    if (status != int'(STATUS_OK)) begin
+      env.error($sformatf("%s: second correct status %0d", label, status));
+      return;
+    end
+    env.apb.read(owner, REG_CORRECT_RESULT, value);
+    if (value != 32'(CORRECT_RUNNING))
+      env.error($sformatf("%s: CORRECT_RESULT %h after the second correct", label, value));
+    for (int k = 0; k < 3; k++) begin
+      env.apb.read(owner, REG_CORRECT_FLIP_0 + 12'(4 * k), value);
+      if (value != 0) env.error($sformatf("%s: CORRECT_FLIP_%0d %h while RUNNING", label, k, value));
+    end
+
+    wait_job(owner);
+    check_job(owner, {label, ", second job"});
+    check_first(e, first, lands_first, reads_first, {label, ", first job"});
+    fixed.push_back(first);
+    fixed.push_back(second);
+
+    // the wait ends inside the engine, so the raw read's AR is held to the latest end the bound
+    // allows plus raw_read_bound. The grant comes no later than the FIXED read or the write-back's
+    // AW, and every read answered and key load running from just before the last RUNNING read on
+    // is counted
+    raw_first = first_read(first, first_cmd);
+    raw_second = first_read(second, second_cmd);
+    wback_aw = first_write(first, raw_first == null ? first_cmd : raw_first.start_cycle);
+    if (raw_first == null || raw_second == null || wback_aw < 0) begin
+      env.error($sformatf("%s: raw reads or write-back missing from the downstream trace", label));
+      return;
+    end
+    grant_latest = wback_aw < fixed_seen ? wback_aw : fixed_seen;
+    counted_from = last_running - longint'(grant_margin);
+    if (counted_from < raw_first.done_cycle) counted_from = raw_first.done_cycle;
+    reads_counted = reads_between(counted_from, raw_second.start_cycle);
+    keys_counted = 2 * key_loads_between(counted_from, raw_second.start_cycle);
+    bound = longint'(wait_bound + reads_counted + key_cycles * keys_counted);
+    allowed = grant_latest + bound > second_cmd ? grant_latest + bound : second_cmd;
+    waited = raw_second.start_cycle - grant_latest;
+    from_cmd = raw_second.start_cycle - second_cmd;
+    $display(
+        "top_search_fixed_wait_load: %s: raw read %0d cycles after the write-back's grant at the latest, %0d after its CMD, bound %0d (%0d reads, %0d keys), FIXED read +%0d, CMD +%0d, write-back AW +%0d, unwaited raw read %0d after its CMD",
+        label, waited, from_cmd, bound, reads_counted, keys_counted, fixed_seen - grant_latest,
+        second_cmd - grant_latest, wback_aw - grant_latest, raw_first.start_cycle - first_cmd);
+    if (raw_second.start_cycle > allowed + longint'(raw_read_bound))
+      env.error($sformatf("%s: raw read at the memory %0d cycles after the write-back's grant, bound %0d plus %0d",
+                          label, waited, bound, raw_read_bound));
+    if (waited > worst_wait[level]) begin
+      worst_wait[level] = waited;
+      worst_bound[level] = bound;
+    end
+    if (from_cmd > worst_cmd[level]) worst_cmd[level] = from_cmd;
+  endtask
+
+  task run_search();
+    smie_line_addr_t fixed[$];
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    env.ddr.trace = 1'b1;
+    env.setup_slot(job_slot_a, owner);
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(traffic_slot(p), traffic_dom, 4, 64, 16);
+      back_wide(traffic_slot(p));
+    end
+    for (int k = 0; k < 3; k++) begin
+      env.setup_slot(key_slots[k], key_pages[k]);
+      env.apb.write(key_pages[k], REG_ARG_SLOT, 32'(key_slots[k]));
+    end
+
+    foreach (loads[level]) begin
+      longint reads_start = env.ddr.reads_done;
+      longint level_start = env.ctl.cycle;
+      int loads_start = key_history.size();
+      worst_wait.push_back(-1);
+      worst_cmd.push_back(-1);
+      worst_bound.push_back(0);
+      read_gap = loads[level].read_gap;
+      env.ddr.read_latency = loads[level].latency;
+      env.ddr.write_latency = loads[level].latency;
+      env.ddr.jitter = loads[level].latency / 4;
+      feed_limit = read_gap == 0 ? 8 : 2;
+      if (read_gap >= 0)
+        for (int p = 0; p < 4; p++)
+          fork
+            automatic int port = p;
+            feed(port);
+          join_none
+      key_loading = loads[level].key_loads;
+      if (key_loading)
+        fork
+          key_loader();
+        join_none
+      env.cycles(500);
+      for (int r = 0; r < rounds; r++) run_round(level, fixed);
+      feeding = '{0, 0, 0, 0};
+      if (key_loading) begin
+        key_loading = 1'b0;
+        while (!key_loader_done) env.cycles(1);
+      end
+      $display(
+          "top_search_fixed_wait_load: %s: %0.2f downstream reads and %0.4f key loads per cycle, worst %0d cycles after the grant (bound %0d), worst %0d after the CMD",
+          loads[level].name, real'(env.ddr.reads_done - reads_start) /
+          real'(env.ctl.cycle - level_start), real'(key_history.size() - loads_start) /
+          real'(env.ctl.cycle - level_start), worst_wait[level], worst_bound[level],
+          worst_cmd[level]);
+      finish();
+    end
+    read_back(fixed);
+  endtask
+endclass
