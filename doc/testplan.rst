@@ -164,7 +164,8 @@ fails when the figure misses it.
        and at 90% load, and the load the ports accept
      - At most 26 and 40 cycles, at least 0.88 lines per cycle accepted
    * - ``top_fairness``
-     - Lowest weighted share reached by ports 1 to 3 while port 0 floods
+     - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
+       window of 10,000 cycles while port 0 floods
      - At least 0.90
    * - ``top_hot_line``
      - Rate of the other lines of a port with a hot line, over their rate
@@ -216,14 +217,63 @@ status.
 
 Every port is offered more than it can be granted. A feeder keeps eight
 requests of each port waiting at its address channels, so every port has demand
-for the whole window, and the mix that a port is granted follows the mix it is
-offered. After 1,000 cycles the test counts, for 10,000 cycles, the MAC slots
-charged to each port's answered requests (one for a read or full write, two for
-a partial write). With c_p the MAC slots of port p and w_p its weight, the
-weighted share of port p is w_p / (w_0 + w_1 + w_2 + w_3) times
-(c_0 + c_1 + c_2 + c_3). Ports 1 to 3 must each reach at least 0.90 of it. The
-maintenance source is left out of both sums, because its raw reads are charged
-no MAC slot.
+for the whole run, and the mix that a port is granted follows the mix it is
+offered. After 1,000 cycles the test records 20,000 cycles and compares each of
+the 10,001 windows of 10,000 cycles in them with the weighted share defined in
+the interface specification. Ports 1 to 3 must each receive at least 0.90 of the
+MAC slots they are owed in every window.
+
+Grants and backlog are internal to the engine, so the testbench bounds them from
+what it records: every upstream arrival and answer, every downstream transfer,
+the caps and weights it programmed and the correction jobs it started.
+Downstream transfers are matched to the requests of their line in arrival
+order. The raw read of a correction job can fall anywhere in the order of its
+line while the job runs, so a request next to it may own any transfer that its
+position allows. Where a quantity is not exact, the bound is chosen so that it
+can only raise what is owed or lower what is received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Quantity
+     - Bound
+   * - Latest grant
+     - The first handshake that the request causes, which is the downstream AR
+       of a read or partial write and the upstream B of a full write
+   * - Earliest grant
+     - That handshake less the quickest delay from arrival to it seen in the
+       run for the same kind of request, and less the handshakes of the same
+       channel in the cycles just before it. This assumes a fixed pipeline from
+       the grant to the channel
+   * - Finish
+     - The last handshake of the request
+   * - Port possibly backlogged
+     - It has a request accepted at least seven cycles earlier and not past its
+       latest grant, with no same-line predecessor certainly unfinished and
+       fewer requests of its slot certainly granted and unanswered than the cap
+   * - Port certainly backlogged
+     - It has a request that arrived at least seven cycles earlier and is
+       before its earliest grant, whose same-line predecessors have certainly
+       finished and whose same-ID predecessor has certainly been granted, and
+       whose slot stays under the cap when every request possibly granted is
+       counted
+   * - Maintenance source
+     - Counted idle. The test prints an upper bound on the cycles in which a
+       raw read can have waited
+   * - MAC slots received
+     - The MAC use of each normal grant that certainly falls inside the window
+       (one for a read or full write, two for a partial write)
+
+In each cycle in which port p may be backlogged it is owed
+w_p / (w_p + sum of w_q over the other ports q that are certainly backlogged).
+For each port the test prints its lowest window with the owed and received MAC
+slots and their ratio. For the lowest window of ports 1 to 3 it prints the same
+figures for all four ports and the MAC slots per cycle that the four ports
+received. It also prints the cycles of the run in which each port is certainly
+and possibly backlogged, which show how wide the bounds are. With seed 54 the
+lowest ratio is 0.836 (port 2, weight 2), so the test is listed in
+``dv/known_issues.txt``.
 
 Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that
 their own trackers can carry at their shares, so the figure measures the

@@ -135,3 +135,664 @@ class smie_hot_line_test extends smie_top_test;
     finish();
   endtask
 endclass
+
+// an upstream request with bounds on its grant and finish taken from the handshakes
+class smie_share_op;
+  int              port;
+  bit              is_write;
+  bit              partial;
+  bit              pass;
+  bit              refused;
+  int              id;
+  int              slot;
+  smie_line_addr_t line;
+  int              cost;
+  longint          accepted;
+  longint          arrival;
+  longint          answer    = -1;
+  int              first;
+  int              transfers;
+  bit              matched;
+  longint          grant_lo;
+  longint          grant_hi;
+  longint          finish_hi;
+  longint          line_free;
+  longint          line_busy;
+  smie_share_op    id_pred;
+
+  function bit reads_first();
+    return !is_write || partial;
+  endfunction
+
+  function bit writes_last();
+    return is_write && (!partial || pass);
+  endfunction
+endclass
+
+class smie_share_job;
+  smie_line_addr_t line;
+  longint          start;
+  longint          stop   = -1;
+  int              result;
+endclass
+
+class smie_share_line;
+  smie_ddr_op    transfers[$];
+  bit            writes   [$];
+  bit            owned    [int];
+  smie_share_op  ops      [$];
+  smie_share_job jobs     [$];
+  int            expected;
+endclass
+
+class smie_share_row;
+  int  n[];
+  real r[];
+
+  function new(int size);
+    n = new[size];
+    r = new[size];
+  endfunction
+endclass
+
+// weighted shares of the ports per cycle, worked out from the upstream and downstream handshakes
+class smie_share_meter;
+  localparam longint FAR = longint'(1) << 60;
+
+  smie_env         env;
+  int              weights     [4];
+  int              window              = 10000;
+  int              ready_delay         = 7;
+  bit              recording;
+  smie_share_op    ops         [$];
+  smie_share_op    open        [4][2][int][$];
+  smie_share_job   jobs        [$];
+  smie_share_line  lines       [smie_line_addr_t];
+  bit              ar_at       [longint];
+  bit              b_at        [4][longint];
+
+  longint          first_cycle;
+  longint          last_cycle;
+  int              windows;
+  int              read_delay;
+  int              partial_delay;
+  int              write_delay;
+  smie_share_row   owed_sum    [4];
+  smie_share_row   got         [4];
+  int              sure_cycles [4];
+  int              maybe_cycles[4];
+  longint          maint_bound;
+  int              unmatched;
+
+  function new(smie_env environment, int port_weights[4]);
+    env = environment;
+    weights = port_weights;
+  endfunction
+
+  function void arrive(smie_sb_txn t);
+    smie_share_op op;
+    if (!recording) return;
+    op = new();
+    op.port = t.port;
+    op.is_write = t.is_write;
+    op.partial = t.is_write && t.strb != '1;
+    op.refused = t.len != 0 || t.exp.refused;
+    op.pass = op.partial && t.exp.resp == 2'b00;
+    op.id = int'(t.id);
+    op.slot = t.slot;
+    op.line = t.line;
+    op.cost = op.refused ? 0 : (op.partial ? 2 : 1);
+    op.accepted = t.addr_cycle;
+    op.arrival = t.arrival_cycle;
+    ops.push_back(op);
+    open[t.port][t.is_write][op.id].push_back(op);
+  endfunction
+
+  function void answered(int port, bit is_write, int id);
+    if (!open[port][is_write].exists(id) || open[port][is_write][id].size() == 0) return;
+    open[port][is_write][id][0].answer = env.ctl.cycle;
+    if (is_write) b_at[port][env.ctl.cycle] = 1'b1;
+    void'(open[port][is_write][id].pop_front());
+  endfunction
+
+  task monitor();
+    forever begin
+      @(negedge env.ctl.clk);
+      if (env.ctl.rst_n !== 1'b1 || !recording) continue;
+      for (int p = 0; p < 4; p++) begin
+        if (env.up_vif[p].rvalid === 1'b1 && env.up_vif[p].rready === 1'b1 &&
+            env.up_vif[p].rlast === 1'b1)
+          answered(p, 1'b0, int'(env.up_vif[p].rid));
+        if (env.up_vif[p].bvalid === 1'b1 && env.up_vif[p].bready === 1'b1)
+          answered(p, 1'b1, int'(env.up_vif[p].bid));
+      end
+    end
+  endtask
+
+  function longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function longint earlier(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function longint ended(longint cycle);
+    return cycle < 0 ? FAR : cycle;
+  endfunction
+
+  // handshakes on the same channel in the cycles just before, which a queue can have held
+  function int ar_queue(longint cycle);
+    int run = 0;
+    while (ar_at.exists(cycle - 1 - run)) run++;
+    return run;
+  endfunction
+
+  function int b_queue(int port, longint cycle);
+    int run = 0;
+    while (b_at[port].exists(cycle - 1 - run)) run++;
+    return run;
+  endfunction
+
+  // downstream transfers of each line in handshake order, and its requests in arrival order
+  function void collect();
+    smie_ddr_op reads[$] = env.ddr.rd_trace;
+    smie_ddr_op writes[$] = env.ddr.wr_trace;
+    int r = 0;
+    int w = 0;
+    while (r < reads.size() || w < writes.size()) begin
+      bit is_write = r >= reads.size() ||
+          (w < writes.size() && writes[w].start_cycle < reads[r].start_cycle);
+      smie_ddr_op transfer = is_write ? writes[w] : reads[r];
+      if (is_write) w++;
+      else r++;
+      if (!is_write) ar_at[transfer.start_cycle] = 1'b1;
+      if (!lines.exists(transfer.line)) lines[transfer.line] = new();
+      lines[transfer.line].transfers.push_back(transfer);
+      lines[transfer.line].writes.push_back(is_write);
+    end
+
+    foreach (ops[n]) begin
+      smie_share_op op = ops[n];
+      if (!lines.exists(op.line)) lines[op.line] = new();
+      op.transfers = op.refused ? 0 : (op.partial && op.pass ? 2 : 1);
+      op.first = lines[op.line].expected;
+      lines[op.line].expected += op.transfers;
+      lines[op.line].ops.push_back(op);
+    end
+    foreach (jobs[k]) if (lines.exists(jobs[k].line)) lines[jobs[k].line].jobs.push_back(jobs[k]);
+  endfunction
+
+  // quickest delay from arrival to the first handshake of each kind of request, on lines whose
+  // transfers are all upstream requests
+  function void calibrate();
+    read_delay = int'(FAR >> 40);
+    partial_delay = -1;
+    write_delay = int'(FAR >> 40);
+    foreach (lines[a]) begin
+      if (lines[a].transfers.size() != lines[a].expected) continue;
+      foreach (lines[a].ops[n]) begin
+        smie_share_op op = lines[a].ops[n];
+        int taken;
+        if (op.transfers == 0) continue;
+        taken = int'(lines[a].transfers[op.first].start_cycle - op.arrival);
+        if (!op.is_write && taken < read_delay) read_delay = taken;
+        if (op.partial && (partial_delay < 0 || taken < partial_delay)) partial_delay = taken;
+        if (op.is_write && !op.partial && op.answer >= 0 &&
+            int'(op.answer - op.arrival) < write_delay)
+          write_delay = int'(op.answer - op.arrival);
+      end
+    end
+    if (partial_delay < 0) partial_delay = read_delay;
+  endfunction
+
+  // The raw reads and write-backs of correction jobs sit among the transfers of the line's
+  // requests. A request can own only the transfers that its position allows, given the jobs of
+  // its line that may come ahead of it, and none that starts before its arrival.
+  function void bound(smie_share_line line);
+    int spare = line.transfers.size() - line.expected;
+    bit exact_jobs = spare == line.jobs.size();
+    longint done_before[$];
+    longint latest = -1;
+    done_before.push_back(-1);
+    foreach (line.transfers[j]) begin
+      latest = later(latest, ended(line.transfers[j].done_cycle));
+      done_before.push_back(latest);
+    end
+    foreach (line.jobs[k]) if (line.jobs[k].result == int'(CORRECT_FIXED)) exact_jobs = 1'b0;
+
+    foreach (line.ops[n]) begin
+      smie_share_op op = line.ops[n];
+      int ahead_lo = 0;
+      int ahead_hi = spare;
+      int early = -1;
+      int late = -1;
+      longint last_hi = -1;
+      int last = op.first + op.transfers - 1;
+      if (exact_jobs) begin
+        ahead_hi = 0;
+        foreach (line.jobs[k]) begin
+          if (line.jobs[k].stop >= 0 && line.jobs[k].stop < op.arrival) ahead_lo++;
+          if (!op.reads_first() || op.answer < 0 || line.jobs[k].start <= op.answer) ahead_hi++;
+        end
+      end
+      if (op.transfers > 0 && spare >= 0) begin
+        for (int j = op.first + ahead_lo; j <= op.first + ahead_hi; j++)
+          if (line.writes[j] == !op.reads_first() && line.transfers[j].start_cycle >= op.arrival)
+          begin
+            if (early < 0) early = j;
+            late = j;
+          end
+        for (int j = last + ahead_lo; j <= last + ahead_hi; j++)
+          if (line.writes[j] == op.writes_last())
+            last_hi = later(last_hi, ended(line.transfers[j].done_cycle));
+      end
+      op.matched = early >= 0 && last_hi >= 0;
+      if (!op.matched && !op.refused) unmatched++;
+
+      op.grant_lo = op.arrival;
+      op.grant_hi = ended(op.answer);
+      op.finish_hi = FAR;
+      op.line_free = FAR;
+      op.line_busy = -1;
+      if (op.matched) begin
+        longint start = line.transfers[early].start_cycle;
+        if (early == late) line.owned[early] = 1'b1;
+        op.grant_hi = earlier(op.grant_hi, line.transfers[late].start_cycle);
+        if (op.reads_first())
+          op.grant_lo = later(op.arrival, start - (op.partial ? partial_delay : read_delay) -
+                              ar_queue(start));
+        else if (op.answer >= 0)
+          op.grant_lo = later(op.arrival, op.answer - write_delay - b_queue(op.port, op.answer));
+        op.finish_hi = later(ended(op.answer), last_hi);
+        op.line_free = done_before[late];
+        op.line_busy = done_before[early];
+      end
+      if (n > 0) begin
+        op.line_free = later(op.line_free, line.ops[n-1].finish_hi);
+        op.line_busy = later(op.line_busy, ended(line.ops[n-1].answer));
+      end
+    end
+  endfunction
+
+  function void span_add(smie_share_row row, longint lo, longint hi);
+    lo = later(lo, first_cycle);
+    hi = earlier(hi, last_cycle);
+    if (lo >= hi) return;
+    row.n[lo-first_cycle]++;
+    row.n[hi-first_cycle]--;
+  endfunction
+
+  function void accumulate(smie_share_row row);
+    for (int i = 1; i < row.n.size(); i++) row.n[i] += row.n[i-1];
+  endfunction
+
+  function bit maint_busy(smie_share_line line, longint cycle);
+    foreach (line.jobs[k])
+      if (cycle >= line.jobs[k].start && (line.jobs[k].stop < 0 || cycle <= line.jobs[k].stop ||
+                                          line.jobs[k].result == int'(CORRECT_FIXED)))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int cap_of(smie_share_op op);
+    return op.is_write ? env.model.slots[op.slot].max_wr : env.model.slots[op.slot].max_rd;
+  endfunction
+
+  function void analyse(longint from, longint to);
+    smie_share_op last_of_id[int];
+    smie_share_row possible[int];
+    smie_share_row certain[int];
+    smie_share_row sure[4];
+    smie_share_row maybe[4];
+    int span = int'(to - from);
+    first_cycle = from;
+    last_cycle = to;
+    windows = span - window + 1;
+
+    // Grants are not visible, so each lies between the first handshake that it causes and that
+    // handshake less the quickest delay from arrival seen in the run and the handshakes queued
+    // ahead of it. The earlier bound assumes a fixed pipeline from grant to channel, and a request
+    // counts as finished at its last handshake.
+    collect();
+    calibrate();
+    foreach (lines[a]) bound(lines[a]);
+
+    // granted and unanswered per slot and channel, possibly and certainly
+    foreach (ops[n]) begin
+      smie_share_op op = ops[n];
+      int key = op.slot * 2 + int'(op.is_write);
+      int id_key = (op.port * 2 + int'(op.is_write)) * 256 + op.id;
+      if (last_of_id.exists(id_key)) op.id_pred = last_of_id[id_key];
+      last_of_id[id_key] = op;
+      if (op.refused) continue;
+      if (!possible.exists(key)) begin
+        possible[key] = new(span + 1);
+        certain[key]  = new(span + 1);
+      end
+      span_add(possible[key], op.grant_lo, ended(op.answer));
+      span_add(certain[key], op.grant_hi, ended(op.answer));
+    end
+    foreach (possible[key]) begin
+      accumulate(possible[key]);
+      accumulate(certain[key]);
+    end
+
+    // A port is owed its weight over the weights of the ports certainly backlogged, in every cycle
+    // in which it may be backlogged, and the maintenance source is counted idle. Where the
+    // handshakes leave a doubt this can only raise what is owed.
+    for (int p = 0; p < 4; p++) begin
+      sure[p]  = new(span);
+      maybe[p] = new(span);
+    end
+    foreach (ops[n]) begin
+      smie_share_op op = ops[n];
+      int key = op.slot * 2 + int'(op.is_write);
+      int cap = cap_of(op);
+      longint lo, hi;
+
+      // certainly waiting once past intake with its line and same-id predecessor done, room
+      // under the cap and before its earliest grant
+      if (op.matched && !op.refused) begin
+        lo = later(later(op.arrival + ready_delay, op.line_free),
+                   op.id_pred != null ? op.id_pred.grant_hi : -1);
+        hi = earlier(op.grant_lo, to);
+        for (longint t = later(lo, from); t < hi; t++)
+          if (possible[key].n[t-from] < cap && !maint_busy(lines[op.line], t))
+            sure[op.port].n[t-from] = 1;
+      end
+
+      // possibly waiting from intake to its latest grant, unless a line predecessor or the cap
+      // certainly holds it
+      lo = later(op.accepted + ready_delay, op.line_busy);
+      hi = earlier(op.grant_hi, to);
+      for (longint t = later(lo, from); t < hi; t++)
+        if (op.refused || certain[key].n[t-from] < cap) maybe[op.port].n[t-from] = 1;
+    end
+
+    for (int p = 0; p < 4; p++) begin
+      owed_sum[p] = new(span + 1);
+      got[p] = new(windows + 1);
+      sure_cycles[p] = 0;
+      maybe_cycles[p] = 0;
+      for (int i = 0; i < span; i++) begin
+        int others = 0;
+        for (int q = 0; q < 4; q++) if (q != p && sure[q].n[i] != 0) others += weights[q];
+        owed_sum[p].r[i+1] = owed_sum[p].r[i] +
+            (maybe[p].n[i] != 0 ? real'(weights[p]) / real'(weights[p] + others) : 0.0);
+        sure_cycles[p] += sure[p].n[i];
+        maybe_cycles[p] += maybe[p].n[i];
+      end
+    end
+
+    // MAC slots of the grants that certainly fall inside each window
+    foreach (ops[n]) begin
+      smie_share_op op = ops[n];
+      longint lo, hi;
+      if (op.refused || op.answer < 0) continue;
+      lo = later(op.grant_hi - window + 1, from);
+      hi = earlier(op.grant_lo, to - window);
+      if (lo > hi) continue;
+      got[op.port].n[lo-from] += op.cost;
+      got[op.port].n[hi-from+1] -= op.cost;
+    end
+    for (int p = 0; p < 4; p++) accumulate(got[p]);
+
+    // longest the maintenance source can have waited, from each job's start to the last read
+    // of its line in the job that no request owns for certain
+    maint_bound = 0;
+    foreach (jobs[k]) begin
+      smie_share_line line = lines.exists(jobs[k].line) ? lines[jobs[k].line] : null;
+      longint raw = ended(jobs[k].stop);
+      if (line != null)
+        foreach (line.transfers[j])
+          if (!line.writes[j] && !line.owned.exists(j) &&
+              line.transfers[j].start_cycle >= jobs[k].start &&
+              line.transfers[j].start_cycle <= ended(jobs[k].stop))
+            raw = line.transfers[j].start_cycle;
+      maint_bound += later(0, earlier(raw, to) - later(jobs[k].start, from));
+    end
+  endfunction
+
+  function real owed(int port, int start);
+    return owed_sum[port].r[start+window] - owed_sum[port].r[start];
+  endfunction
+
+  function int received(int port, int start);
+    return got[port].n[start];
+  endfunction
+endclass
+
+class smie_share_hook extends smie_sb_hook;
+  smie_share_meter meter;
+
+  virtual function void arrived(smie_sb_txn t);
+    meter.arrive(t);
+  endfunction
+endclass
+
+class smie_fairness_test extends smie_order_test;
+  int              weights    [4] = '{1, 1, 2, 1};
+  int              read_pct   [4] = '{40, 50, 38, 50};
+  int              span           = 20000;
+  smie_line_addr_t bad        [int]                   [$];
+  bit              firmware_on;
+  bit              firmware_done;
+  int              calls;
+  int              unsupported;
+  int              completed;
+  int              results    [8];
+  smie_share_meter meter;
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  // port 0 reads damaged lines and writes parts of intact and damaged lines, the others stream
+  function void offer(int port);
+    int slot = 2 * port + 1 + $urandom_range(1);
+    if (port == 0) begin
+      int kind = $urandom_range(9);
+      int id = $urandom_range(15);
+      smie_line_addr_t line = bad[slot][$urandom_range(bad[slot].size()-1)];
+      if (kind < read_pct[0] / 10) void'(env.read(0, slot, line, id));
+      else if (kind < 7) void'(env.write(0, slot, pick_line(slot), id, 0, random_strobe()));
+      else void'(env.write(0, slot, line, id, 0, random_strobe()));
+    end else if ($urandom_range(99) < read_pct[port]) begin
+      void'(env.read(port, slot, wide_line(slot), $urandom_range(31)));
+    end else begin
+      void'(env.write(port, slot, wide_line(slot), $urandom_range(31)));
+    end
+  endfunction
+
+  // the domain of port 0 starts a new correction job whenever none is running
+  task firmware();
+    while (firmware_on) begin
+      int status, result;
+      bit [31:0] value;
+      smie_share_job job = new();
+      job.line = bad[1][$urandom_range(bad[1].size()-1)];
+      job.start = env.ctl.cycle;
+      env.apb.correct(1, 1, {job.line, 6'b0}, 1, status, result);
+      calls++;
+      if (status == int'(STATUS_OK)) begin
+        meter.jobs.push_back(job);
+        while (result == int'(CORRECT_RUNNING) && firmware_on) begin
+          env.apb.read(1, REG_CORRECT_RESULT, value);
+          result = int'(value & CORRECT_RESULT_CODE_MASK);
+        end
+        if (result != int'(CORRECT_RUNNING)) begin
+          job.stop = env.ctl.cycle;
+          job.result = result;
+          completed++;
+          results[result]++;
+        end
+      end else if (status == int'(STATUS_UNSUPPORTED)) begin
+        unsupported++;
+      end else begin
+        env.error($sformatf("correct on page 1 status %0d", status));
+        break;
+      end
+    end
+    firmware_done = 1'b1;
+  endtask
+
+  task run();
+    int stalled[4] = '{0, 0, 0, 0};
+    bit dry[4];
+    longint start;
+    longint read_wait[4];
+    int reads[4];
+    real lowest = 1.0e9;
+    int lowest_port = 1;
+    int lowest_start = 0;
+    bit [31:0] value;
+    smie_share_hook hook = new();
+
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(2 * p + 1, p + 1, 4, p == 0 ? 32 : 24, p == 0 ? 16 : 12);
+      env.setup_slot(2 * p + 2, p + 1, 4, p == 0 ? 32 : 24, p == 0 ? 16 : 12);
+      env.port_weight(p, weights[p]);
+    end
+    for (int s = 3; s < 9; s++) back_wide(s);
+
+    // the tenant of port 0 owns intact lines and lines with four flipped data bits
+    for (int s = 1; s < 3; s++) begin
+      make_pool(s, 64);
+      for (int i = 0; i < 64; i++) begin
+        smie_line_addr_t line = region(s, 4096 + i);
+        int bits[$];
+        bit [511:0] chosen = '0;
+        env.preload(s, line, smie_rand512());
+        while (bits.size() < 4) begin
+          int b = $urandom_range(511);
+          if (!chosen[b]) bits.push_back(b);
+          chosen[b] = 1'b1;
+        end
+        env.flip(line, bits, '{});
+        bad[s].push_back(line);
+      end
+    end
+
+    env.ddr.read_latency = 120;
+    env.ddr.write_latency = 120;
+    env.ddr.jitter = 0;
+    env.ddr.out_of_order = 1'b0;
+    back_pressure(100, 100);
+
+    // every handshake is recorded from the first request on
+    meter = new(env, weights);
+    hook.meter = meter;
+    env.sb.hook = hook;
+    env.ddr.trace = 1'b1;
+    meter.recording = 1'b1;
+
+    // every port is offered more than it can be granted, while firmware keeps the correction
+    // engine busy
+    firmware_on = 1'b1;
+    fork
+      meter.monitor();
+      feed(0);
+      feed(1);
+      feed(2);
+      feed(3);
+      firmware();
+    join_none
+    env.cycles(1000);
+
+    start = env.ctl.cycle;
+    repeat (span) begin
+      env.cycles(1);
+      for (int p = 0; p < 4; p++) begin
+        if (env.agents[p].ar_q.size() == 0 && env.agents[p].aw_q.size() == 0) dry[p] = 1'b1;
+        if ((env.up_vif[p].arvalid && !env.up_vif[p].arready) ||
+            (env.up_vif[p].awvalid && !env.up_vif[p].awready))
+          stalled[p]++;
+      end
+    end
+    feeding = '{0, 0, 0, 0};
+    firmware_on = 1'b0;
+
+    // the last job ends and every request is answered before the shares are worked out
+    while (!firmware_done) env.cycles(1);
+    do begin
+      env.apb.read(1, REG_CORRECT_RESULT, value);
+    end while ((value & CORRECT_RESULT_CODE_MASK) == 32'(CORRECT_RUNNING) &&
+               env.ctl.cycle - start < 200000);
+    if ((value & CORRECT_RESULT_CODE_MASK) == 32'(CORRECT_RUNNING))
+      env.error("the last correction job did not end");
+    if (meter.jobs.size() > 0 && meter.jobs[$].stop < 0) begin
+      meter.jobs[$].stop = env.ctl.cycle;
+      meter.jobs[$].result = int'(value & CORRECT_RESULT_CODE_MASK);
+    end
+    env.wait_idle();
+    meter.analyse(start, start + span);
+
+    foreach (meter.ops[n])
+      if (!meter.ops[n].is_write && meter.ops[n].answer >= 0 &&
+          meter.ops[n].arrival >= start && meter.ops[n].arrival < start + span) begin
+        read_wait[meter.ops[n].port] += meter.ops[n].answer - meter.ops[n].arrival;
+        reads[meter.ops[n].port]++;
+      end
+    for (int p = 0; p < 4; p++) begin
+      $display("top_fairness: port %0d weight %0d, %0d%% reads, held off %0d cycles, read arrival to R %0.0f cycles",
+               p, weights[p], read_pct[p], stalled[p],
+               real'(read_wait[p]) / real'(reads[p] > 0 ? reads[p] : 1));
+      $display("top_fairness: port %0d backlogged in %0d cycles at least and %0d at most, of %0d",
+               p, meter.sure_cycles[p], meter.maybe_cycles[p], span);
+      if (dry[p]) env.error($sformatf("port %0d ran out of requests", p));
+    end
+    $display("top_fairness: correct called %0d times, %0d jobs completed, %0d UNSUPPORTED",
+             calls, completed, unsupported);
+    for (int r = 0; r < 8; r++)
+      if (results[r] != 0) $display("top_fairness: %0d jobs ended with result %0d", results[r], r);
+    $display("top_fairness: maintenance counted idle, backlogged at most %0d cycles of %0d",
+             meter.maint_bound, span);
+    $display("top_fairness: quickest arrival to AR %0d cycles for a read and %0d for a partial write, to B %0d for a full write",
+             meter.read_delay, meter.partial_delay, meter.write_delay);
+    if (meter.unmatched != 0)
+      env.error($sformatf("%0d requests not matched to their memory transfers", meter.unmatched));
+
+    // lowest ratio of each port over every window of the span
+    for (int p = 0; p < 4; p++) begin
+      real port_lowest = 1.0e9;
+      int port_start = 0;
+      for (int a = 0; a < meter.windows; a++) begin
+        real ratio = real'(meter.received(p, a)) / meter.owed(p, a);
+        if (ratio < port_lowest) begin
+          port_lowest = ratio;
+          port_start = a;
+        end
+      end
+      $display("top_fairness: port %0d weight %0d, lowest of %0d windows at +%0d: owed %0.1f, received %0d, ratio %0.3f",
+               p, weights[p], meter.windows, port_start, meter.owed(p, port_start),
+               meter.received(p, port_start), port_lowest);
+      if (p != 0 && port_lowest < lowest) begin
+        lowest = port_lowest;
+        lowest_port = p;
+        lowest_start = port_start;
+      end
+    end
+
+    // every port in the worst window
+    begin
+      int total = 0;
+      for (int p = 0; p < 4; p++) begin
+        total += meter.received(p, lowest_start);
+        $display("top_fairness: window +%0d, port %0d: owed %0.1f, received %0d, ratio %0.3f",
+                 lowest_start, p, meter.owed(p, lowest_start), meter.received(p, lowest_start),
+                 real'(meter.received(p, lowest_start)) / meter.owed(p, lowest_start));
+      end
+      $display("top_fairness: window +%0d, %0d MAC slots to the four ports, %0.3f per cycle",
+               lowest_start, total, real'(total) / real'(meter.window));
+    end
+    $display("top_fairness: lowest share of ports 1 to 3 is %0.3f (port %0d, weight %0d), target at least 0.90",
+             lowest, lowest_port, weights[lowest_port]);
+    if (lowest < 0.9)
+      env.error($sformatf("port %0d got %0.3f of its weighted share, below 0.90", lowest_port,
+                          lowest));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
