@@ -10,9 +10,10 @@ Murphi models. Both are explicit-state models, run with rumur, at the smallest s
 collide.
 
 ``make model`` runs ``model/run_models.sh``. The script installs the Debian package ``rumur`` when the
-command is missing, generates the verifier of every run with three threads, compiles it with
-``cc -O2 -mcx16`` and runs it with a limit of five minutes. Any error, deadlock, liveness violation,
-time-out or output that the script cannot parse fails the target. The target is not part of CI. Further
+command is missing, generates the verifier of every run with two threads (``MODEL_THREADS`` sets
+another count), compiles it with ``cc -O2 -mcx16`` and runs it with a limit of five minutes. A missing
+tool, a generation or compile error, any error, deadlock or liveness violation, a time-out and output
+that the script cannot parse each fail the target. The target is not part of CI. Further
 arguments of the script replace its list of runs, each written as ``model:scenario`` followed by
 ``:CONSTANT=value`` for every constant set apart from the model's value, for example
 ``model/run_models.sh build/model smie_messages:1:PICK_COUNT=false``. The rule-removal runs below are
@@ -149,6 +150,25 @@ third arrival waits for a free entry and every pair of requests can meet on a li
 list. Scenario 1 loads the key of slot 0 once and draws reads, full writes and partial writes.
 Scenario 2 releases slot 0 and rebinds it with a new key, and draws reads and full writes.
 
+Six constants each remove one rule of the pipeline, and a seventh replaces one rule with a simpler
+one. The case column names the counterexample that the rule answers.
+
+=======================  =======  ====================================================================  ====
+Constant                 Default  When changed                                                          Case
+=======================  =======  ====================================================================  ====
+``FWD_MERGE``            true     Stage 0 does not forward from stage 1                                 P1
+``FWD_CPL``              true     Stage 0 does not forward the completions of its cycle                 P2
+``FWD_PICK``             true     Stage 0 does not forward the pick of its cycle                        P3
+``DRAIN_WAIT``           1        At 0, the key store reads the key-use count in the first cycle of
+                                  hold or closing                                                       P4
+``FWD_POP``              true     Grant stage g0 reads the registered head also when g1 pops the same
+                                  list                                                                  P7
+``ID_QUEUED_CHECK``      true     Stage 1 skips a same-list ID link only for a predecessor appended on
+                                  lane W or popped in its own cycle, not for one already queued         P8
+``ID_APPEND_RELEASE``    true     Every ID link is released at its predecessor's pick, also within a
+                                  list
+=======================  =======  ====================================================================  ====
+
 Checks
 ------
 
@@ -272,10 +292,13 @@ a pick and a merge in one cycle rests on the argument in ``doc/design.rst`` and 
 Results
 -------
 
-rumur 2025.02.02. The message model rows were measured with ``model/run_models.sh`` (the script behind
-``make model``), three threads and ``cc -O2 -mcx16``, on a machine shared with other jobs and loaded to
-about three times its core count, so the times are long for their state counts. Times include the
-liveness check. A run that stops at an error reports the states explored until then.
+rumur 2025.02.02. The rows with the defaults were measured with ``make model`` and the others with
+``model/run_models.sh`` and the constants shown, all with two threads and ``cc -O2 -mcx16``, at a
+lowered priority on a machine shared with a full-design synthesis and loaded to about one and a half
+times its core count, so the times are long for their state counts. The times are those of the
+verifier and include the liveness check. A run that stops at a safety error reports the states
+explored until then, and with more than one thread that number changes from run to run. A liveness
+violation is reported only after the full search.
 
 .. list-table::
    :header-rows: 1
@@ -293,79 +316,129 @@ liveness check. A run that stops at an error reports the states explored until t
      - Defaults
      - 773,334
      - 2,473,730
-     - 261
+     - 123
      - Pass
    * - ``smie_messages``
      - 2
      - Defaults
      - 304,632
      - 908,129
-     - 53
+     - 29
      - Pass
    * - ``smie_messages``
      - 3
      - Defaults
      - 205,816
      - 574,760
-     - 34
+     - 19
      - Pass
    * - ``smie_messages``
      - 4
      - Defaults
      - 51,116
      - 106,619
-     - 11
+     - 3
      - Pass
    * - ``smie_messages``
      - 4
      - ``LIVE_SEARCH_REG=false``
-     - 14,294
-     - 29,515
-     - 1
+     - 558
+     - 933
+     - 0
      - Fail, case M7
    * - ``smie_messages``
      - 4
      - ``STALE_PER_SLOT=true``
-     - 7,434
-     - 14,766
-     - 1
+     - 1,798
+     - 3,397
+     - 0
      - Fail, case M8
    * - ``smie_messages``
      - 1
      - ``PICK_COUNT=false``
-     - 13,849
-     - 18,712
-     - 1
+     - 11,561
+     - 19,728
+     - 0
      - Fail, case M9
    * - ``smie_messages``
      - 1
      - ``SAME_LIST_ID_WAIT=false``
-     - 58,320
-     - 134,951
-     - 6
+     - 2,009
+     - 2,839
+     - 0
      - Fail, case M10
    * - ``smie_optable_pipe``
      - 1
      - Defaults
      - 3,631,604
      - 6,194,016
-     - 244
+     - 212
      - Pass
    * - ``smie_optable_pipe``
      - 2
      - Defaults
      - 2,534,626
      - 3,927,627
-     - 138
+     - 155
+     - Pass
+   * - ``smie_optable_pipe``
+     - 1
+     - ``FWD_MERGE=false``
+     - 17,227
+     - 17,741
+     - 0
+     - Fail, case P1
+   * - ``smie_optable_pipe``
+     - 1
+     - ``FWD_CPL=false``
+     - 3,820,804
+     - 6,461,516
+     - 297
+     - Fail (liveness), case P2
+   * - ``smie_optable_pipe``
+     - 1
+     - ``FWD_PICK=false``
+     - 3,716,064
+     - 6,321,876
+     - 213
+     - Fail (liveness), case P3
+   * - ``smie_optable_pipe``
+     - 1
+     - ``DRAIN_WAIT=0``
+     - 17,194
+     - 17,776
+     - 1
+     - Fail, case P4
+   * - ``smie_optable_pipe``
+     - 1
+     - ``FWD_POP=false``
+     - 10,070
+     - 10,441
+     - 1
+     - Fail, case P7
+   * - ``smie_optable_pipe``
+     - 1
+     - ``ID_QUEUED_CHECK=false``
+     - 6,482
+     - 6,538
+     - 0
+     - Fail, case P8
+   * - ``smie_optable_pipe``
+     - 1
+     - ``ID_APPEND_RELEASE=false``
+     - 3,629,436
+     - 6,192,644
+     - 243
      - Pass
 
 Scenario 4 passes with the rules of the design. It failed with the release query of the earlier RTL,
 which left out the search's request register (case M7), and with the earlier per-slot stale bit (case
-M8). Both were fixed in the RTL and are kept as rule-removal runs. The scenario 4 rows with the
-defaults and with ``LIVE_SEARCH_REG=false`` are from a run after that fix. The
-pipeline model rows are from an earlier run of the same model with eight threads on a machine loaded to
-about twice its core count. Scenario 1 of the message model and scenario 1 of the pipeline model are
-the closest to the five-minute limit.
+M8). Both were fixed in the RTL and are kept as rule-removal runs. Every rule-removal run fails except
+``ID_APPEND_RELEASE=false``, which keeps the ID order by holding a same-list successor until its
+predecessor's pick. The first assertion that a failing run hits can differ from run to run (the
+``FWD_MERGE`` run stops at either the same-line or the same-ID grant check). Scenario 1 of the
+pipeline model and the ``FWD_CPL``, ``FWD_PICK`` and ``ID_APPEND_RELEASE`` runs are the closest to the
+five-minute limit. The ``FWD_CPL`` run took 228 and 297 seconds in two runs under the same load.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -374,8 +447,11 @@ Both models pass with the rules of the design. Cases M7 and M8 were faults of th
 rule that the models depend on was then removed on its own, and the counterexample that the checker
 produced became a directed test. Cases M1 to M6 come from the message model before the ready lists,
 M7 to M10 from the ready-list message model, P1 to P6 from the pipeline model before the ready lists,
-and P7 and P8 from the ready-list pipeline model (scenario 1). The stimulus gives the order of events
-at the ports. The expected outcome is that of the full design. The directed tests of M1 to M6 and P1
+and P7 and P8 from the ready-list pipeline model (scenario 1). On the current models, the rule-removal
+runs in the results give a counterexample of the same kind for M7 to M10, P1 to P4, P7 and P8. P5 and
+P6 have no constant, because the arbiter count took the place of the head-ready bit and the refuse
+mark is always modelled. The stimulus gives the order of events at the ports. The expected outcome is
+that of the full design. The directed tests of M1 to M6 and P1
 to P6 are the top-level tests ``top_model_m1`` to ``top_model_m6`` and ``top_model_p1`` to
 ``top_model_p6``, and those of P7 and P8 are the op table unit tests ``p7_consecutive`` and
 ``p8_same_id_burst``. The rows of M7 to M10 name their tests.

@@ -8,13 +8,12 @@ shift $(($# > 0 ? 1 : 0))
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 time_limit=300
+threads=${MODEL_THREADS:-2}
 
 if ! command -v rumur >/dev/null 2>&1; then
   echo "rumur not found, installing the Debian package"
-  if ! apt-get install -y rumur >"$build/apt.log" 2>&1; then
-    apt-get update >>"$build/apt.log" 2>&1
-    apt-get install -y rumur >>"$build/apt.log" 2>&1
-  fi
+  apt-get update >"$build/apt.log" 2>&1
+  apt-get install -y rumur >>"$build/apt.log" 2>&1
 fi
 if ! command -v rumur >/dev/null 2>&1; then
   echo "FAIL rumur cannot be installed (see $build/apt.log)"
@@ -54,6 +53,8 @@ for run in "${runs[@]}"; do
   sed "s/^  SCENARIO: 1;/  SCENARIO: $scenario;/" "$root/model/$model.m" >"$source_file"
   result=""
   seconds=""
+  states=""
+  rules=""
   for setting in $settings; do
     constant=${setting%%=*}
     value=${setting#*=}
@@ -66,7 +67,7 @@ for run in "${runs[@]}"; do
     :
   elif ! grep -q "^  SCENARIO: $scenario;" "$source_file"; then
     result="no scenario constant"
-  elif ! rumur --colour off --threads 3 --deadlock-detection stuck --output "$build/$name.c" \
+  elif ! rumur --colour off --threads "$threads" --deadlock-detection stuck --output "$build/$name.c" \
     "$source_file" >"$build/$name.gen.log" 2>&1; then
     result="rumur failed"
   elif ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
@@ -74,29 +75,31 @@ for run in "${runs[@]}"; do
     result="compile failed"
   else
     start=$(date +%s)
-    timeout "$time_limit" "$build/$name" >"$build/$name.log" 2>&1
+    timeout -k 10 "$time_limit" "$build/$name" >"$build/$name.log" 2>&1
     status=$?
     seconds=$(($(date +%s) - start))
-    if [ "$status" -eq 124 ]; then
+
+    # states and rules up to the end of the run, also when it stops at an error
+    counts=$(grep -A2 "State Space Explored" "$build/$name.log" | tail -1)
+    states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' <<<"$counts")
+    rules=$(sed -n 's/.* \([0-9]*\) rules fired.*/\1/p' <<<"$counts")
+
+    if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
       result="time-out after ${time_limit} s"
     elif grep -q "error trace for the error" "$build/$name.log"; then
       result="$(grep -A2 'error trace for the error' "$build/$name.log" | sed -n 3p |
         sed 's/^[[:space:]]*//; s|[^ ]*/||')"
+      [ -n "$result" ] || result="unparsed error trace"
     elif grep -q "liveness property .* violated" "$build/$name.log"; then
       result="$(grep -m1 'liveness property .* violated' "$build/$name.log" | sed 's/^[[:space:]]*//')"
     elif [ "$status" -ne 0 ]; then
       result="verifier exit status $status"
     elif ! grep -q "No error found" "$build/$name.log"; then
       result="unparsed output"
+    elif [ -z "$states" ] || [ -z "$rules" ]; then
+      result="unparsed output"
     else
-      counts=$(grep -A2 "State Space Explored" "$build/$name.log" | tail -1)
-      states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states.*/\1/p' <<<"$counts")
-      rules=$(sed -n 's/.* \([0-9]*\) rules fired.*/\1/p' <<<"$counts")
-      if [ -z "$states" ] || [ -z "$rules" ]; then
-        result="unparsed output"
-      else
-        result="ok"
-      fi
+      result="ok"
     fi
   fi
 
@@ -106,8 +109,8 @@ for run in "${runs[@]}"; do
       "$rules" "$seconds" ok
   else
     failed=$((failed + 1))
-    printf '%-20s %-8s %-28s %10s %10s %8s  FAIL %s\n' "$model" "$scenario" "${settings:--}" - - \
-      "${seconds:--}" "$result"
+    printf '%-20s %-8s %-28s %10s %10s %8s  FAIL %s\n' "$model" "$scenario" "${settings:--}" \
+      "${states:--}" "${rules:--}" "${seconds:--}" "$result"
   fi
 done
 

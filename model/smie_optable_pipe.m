@@ -21,6 +21,8 @@ const
   FWD_PICK: true;
   -- merge stage 1 drops an id link whose predecessor is queued ahead in the same queue
   ID_APPEND_RELEASE: true;
+  -- merge stage 1 reads the predecessor's state, not only the lane w append and the pick of its cycle
+  ID_QUEUED_CHECK: true;
   -- the grant stage takes the second entry of a queue popped in the previous cycle
   FWD_POP: true;
   MAX_GEN: 2;
@@ -495,6 +497,7 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
     hp: entry_t;
     iv: boolean;
     ip: entry_t;
+    ahead: boolean;
     key_end_slot: slot_t;
   begin
     old := entries;
@@ -692,7 +695,12 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
         ip := merge_s1.id_ptr;
         if ID_APPEND_RELEASE & entries[ip].queue = entries[e].queue then
           -- a same-queue predecessor already queued is ahead in queue order
-          if !(entries[ip].state = ES_QUEUED | entries[ip].state = ES_GRANTED) then
+          if ID_QUEUED_CHECK then
+            ahead := entries[ip].state = ES_QUEUED | entries[ip].state = ES_GRANTED;
+          else
+            ahead := (wake_w2.valid & wake_w2.entry = ip) | (pick_entry & picked = ip);
+          endif;
+          if !ahead then
             entries[e].id_wait := true;
             entries[e].id_ptr := ip;
             entries[e].id_at_append := true;
