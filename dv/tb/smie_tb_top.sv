@@ -181,8 +181,10 @@ module smie_tb_top #(
   );
 
   // one extra acceptance in the correction search, for the ambiguous test. A released variable
-  // keeps its forced value until its driver runs again, so it is held low for a cycle first
+  // keeps its forced value until its driver runs again, so it is held low for a cycle first. The
+  // search's own netlist (SMIE_GATE_SEARCH in make gate-units) has no such name
 `ifndef SMIE_GATE
+`ifndef SMIE_GATE_SEARCH
   if (SMIE_HAS_SEARCH) begin : g_force
     initial
       forever begin
@@ -197,12 +199,15 @@ module smie_tb_top #(
       end
   end
 `endif
+`endif
 
   // live op table entries, sampled once the flops have settled. The netlist has no such name
-`ifndef SMIE_GATE
-  always @(posedge clk) #2 ctl.optable_live = $countones(u_dut.u_optable.entry_valid_q);
-`else
+`ifdef SMIE_GATE
   initial ctl.optable_live = -1;
+`elsif SMIE_GATE_OPTABLE
+  initial ctl.optable_live = -1;
+`else
+  always @(posedge clk) #2 ctl.optable_live = $countones(u_dut.u_optable.entry_valid_q);
 `endif
 
   initial begin
