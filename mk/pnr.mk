@@ -9,7 +9,8 @@ SYN_PNR_UNITS ?= smie_maint smie_init smie_faultq smie_scrub smie_rverify smie_d
 # AES stages are a g_block stage of the MAC (four lanes, a middle round) and a last stage of the
 # tweak and search pipelines (one lane, round 10), each with its own key step.
 SYN_PARTS ?= aes_block aes_last sbox_round sbox_key optable_merge optable_wake optable_lists \
-  arb_group arb_source
+  arb_group arb_source optable_small arb_small search_jobs search_ctrl search_feed search_ahead \
+  mac_rest tweak_rest
 SYN_PART_aes_block = smie_syn_aes_stage ROUND 1 LANES 4
 SYN_PART_aes_last = smie_syn_aes_stage ROUND 10 LANES 1
 SYN_PART_sbox_round = smie_syn_sbox BYTES 16
@@ -19,8 +20,32 @@ SYN_PART_optable_wake = smie_optable_wake
 SYN_PART_optable_lists = smie_optable_lists
 SYN_PART_arb_group = smie_arb_group
 SYN_PART_arb_source = smie_arb_source
+SYN_PART_search_jobs = smie_search_jobs
+SYN_PART_search_ctrl = smie_search_ctrl
+SYN_PART_search_feed = smie_search_feed
+SYN_PART_search_ahead = smie_search_ahead
+
+# op table and arbiter whole, at sizes that keep every structure of the full size
+SYN_PART_optable_small = smie_optable
+SYN_DEFINES_optable_small = SMIE_NUM_OPS=32 SMIE_NUM_SLOTS=16
+SYN_PART_arb_small = smie_arb
+SYN_DEFINES_arb_small = SMIE_NUM_SLOTS=16
+
+# The MAC and the tweak outside their rounds, and the run-ahead pipeline of the search. Every AES
+# round and key step is a stand-in that adds the key or passes it on, so a path through a round
+# misses the round delay, which the AES stage parts time instead. The MAC remainder stays past
+# 50,000 cells, because its pipeline registers alone come to about 18,500 flops with enables.
+SYN_STANDINS_AES = smie_aes_round smie_aes_key_step
+SYN_PART_mac_rest = smie_mac
+SYN_STANDINS_mac_rest = $(SYN_STANDINS_AES)
+SYN_PART_tweak_rest = smie_tweak
+SYN_STANDINS_tweak_rest = $(SYN_STANDINS_AES)
+SYN_STANDINS_search_ahead = $(SYN_STANDINS_AES)
+
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
+pnr_vars = SMIE_UNIT=$(call syn_unit,$(1)) SMIE_PARAMS="$(call syn_params,$(1))" \
+  SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1)
 
 # every run, whether it completed or not, is read back by syn/pnr_report.py, which fails on a
 # missing report or a line it cannot read
@@ -44,8 +69,12 @@ pnr-parts: syn-flow-home
 pnr-variant-%:
 	@echo "pnr $*"
 	@rm -f $(SYN_REPORTS)/$*/smie_check_final.txt
-	@$(SYN_FLOW) SMIE_UNIT=$(call syn_unit,$*) SMIE_PARAMS="$(call syn_params,$*)" FLOW_VARIANT=$* \
-	  $(SYN_LOG)/$*/6_report.log $(SYN_RESULTS)/$*/6_final.sdc || \
+	@$(SYN_FLOW) $(call pnr_vars,$*) $(SYN_LOG)/$*/6_report.log $(SYN_RESULTS)/$*/6_final.sdc || \
 	  { echo "pnr: $* did not complete the flow"; exit 1; }
-	@$(SYN_FLOW) SMIE_UNIT=$(call syn_unit,$*) SMIE_PARAMS="$(call syn_params,$*)" FLOW_VARIANT=$* \
-	  SMIE_CHECK_STAGE=final $(SYN_CHECK)
+	@$(SYN_FLOW) $(call pnr_vars,$*) SMIE_CHECK_STAGE=final $(SYN_CHECK)
+
+# synthesis of one layout run alone, for its cell and macro count before the layout
+pnr-synth-%: syn-flow-home
+	@mkdir -p $(SYN_BUILD)
+	$(SYN_FLOW) $(call pnr_vars,$*) synth
+	$(SYN_FLOW) $(call pnr_vars,$*) SMIE_CHECK_STAGE=synth $(SYN_CHECK)

@@ -24,6 +24,19 @@ ifneq ($(wildcard $(SMIE_ROOT)/syn/parts/$(SMIE_UNIT).sv),)
 export VERILOG_FILES += $(SMIE_ROOT)/syn/parts/$(SMIE_UNIT).sv
 endif
 
+# Layout runs of the op table and the arbiter at reduced sizes set the size defines of smie_pkg.
+# The full-design run sets none.
+ifneq ($(SMIE_DEFINES),)
+export VERILOG_DEFINES += $(foreach define,$(SMIE_DEFINES),-D $(define))
+endif
+
+# Runs that leave out the AES rounds, which the AES parts lay out, replace the modules named here
+# with the files of the same name in syn/parts/standin.
+ifneq ($(SMIE_STANDINS),)
+export VERILOG_FILES := $(filter-out $(addprefix $(SMIE_ROOT)/rtl/,$(addsuffix .sv,$(SMIE_STANDINS))),\
+  $(VERILOG_FILES)) $(addprefix $(SMIE_ROOT)/syn/parts/standin/,$(addsuffix .sv,$(SMIE_STANDINS)))
+endif
+
 # the full-design run synthesizes the top-level glue with every unit left as a black box
 ifneq ($(SMIE_BLACKBOXES),)
 export SYNTH_BLACKBOXES = $(SMIE_BLACKBOXES)
@@ -37,8 +50,10 @@ export ADDER_MAP_FILE =
 # other array over 4,096 bits fails syn/check_memories.py unless syn/flop_arrays.txt names it.
 export SYNTH_MEMORY_MAX_BITS = 8704
 # The op table maps with ABC's area script, because the speed script had not finished its
-# 411,000 cells after 57 minutes of CPU time. Its paths still keep over 1 ns of slack.
-ifeq ($(SMIE_UNIT),smie_optable)
+# 411,000 cells after 57 minutes of CPU time. Its paths still keep over 1 ns of slack. Its parts
+# map the same way, as the ready lists alone were still in the speed script's mapping after 26
+# minutes.
+ifneq ($(filter smie_optable smie_optable_%,$(SMIE_UNIT)),)
 export ABC_AREA = 1
 endif
 
