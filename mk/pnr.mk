@@ -7,7 +7,9 @@ SYN_PNR_UNITS ?= smie_maint smie_init smie_faultq smie_scrub smie_rverify smie_d
 
 # Parts of the units past 50,000 cells, each a name followed by its module and parameters. The
 # AES stages are a g_block stage of the MAC (four lanes, a middle round) and a last stage of the
-# tweak and search pipelines (one lane, round 10), each with its own key step.
+# tweak and search pipelines (one lane, round 10), each with its own key step. The ready lists
+# keep all 256 entries but only the 129 lists of an eight-slot table, because the 1,025 lists of
+# the full size come to about 200,000 cells.
 SYN_PARTS ?= aes_block aes_last sbox_round sbox_key optable_merge optable_wake optable_lists \
   arb_group arb_source optable_small arb_small search_jobs search_ctrl search_feed search_ahead \
   mac_rest tweak_rest
@@ -17,7 +19,7 @@ SYN_PART_sbox_round = smie_syn_sbox BYTES 16
 SYN_PART_sbox_key = smie_syn_sbox BYTES 4
 SYN_PART_optable_merge = smie_optable_merge
 SYN_PART_optable_wake = smie_optable_wake
-SYN_PART_optable_lists = smie_optable_lists
+SYN_PART_optable_lists = smie_optable_lists LISTS 129 ENTRIES 256
 SYN_PART_arb_group = smie_arb_group
 SYN_PART_arb_source = smie_arb_source
 SYN_PART_search_jobs = smie_search_jobs
@@ -25,9 +27,10 @@ SYN_PART_search_ctrl = smie_search_ctrl
 SYN_PART_search_feed = smie_search_feed
 SYN_PART_search_ahead = smie_search_ahead
 
-# op table and arbiter whole, at sizes that keep every structure of the full size
+# The op table and the arbiter whole, at sizes that keep every structure of the full size. The
+# arbiter takes no fewer than 16 slots, two groups of eight.
 SYN_PART_optable_small = smie_optable
-SYN_DEFINES_optable_small = SMIE_NUM_OPS=32 SMIE_NUM_SLOTS=16
+SYN_DEFINES_optable_small = SMIE_NUM_OPS=32 SMIE_NUM_SLOTS=8
 SYN_PART_arb_small = smie_arb
 SYN_DEFINES_arb_small = SMIE_NUM_SLOTS=16
 

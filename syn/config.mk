@@ -51,8 +51,7 @@ export ADDER_MAP_FILE =
 export SYNTH_MEMORY_MAX_BITS = 8704
 # The op table maps with ABC's area script, because the speed script had not finished its
 # 411,000 cells after 57 minutes of CPU time. Its paths still keep over 1 ns of slack. Its parts
-# map the same way, as the ready lists alone were still in the speed script's mapping after 26
-# minutes.
+# map the same way, so that their layouts start from the gates of the op table's netlist.
 ifneq ($(filter smie_optable smie_optable_%,$(SMIE_UNIT)),)
 export ABC_AREA = 1
 endif
