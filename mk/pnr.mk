@@ -34,11 +34,11 @@ SYN_DEFINES_optable_small = SMIE_NUM_OPS=32 SMIE_NUM_SLOTS=8
 SYN_PART_arb_small = smie_arb
 SYN_DEFINES_arb_small = SMIE_NUM_SLOTS=16
 
-# The MAC and the tweak outside their rounds, and the run-ahead pipeline of the search. Every AES
-# round and key step is a stand-in that adds the key or passes it on, so a path through a round
-# misses the round delay, which the AES stage parts time instead. The MAC remainder stays past
-# 50,000 cells, because its pipeline registers alone come to about 18,500 flops with enables.
-SYN_STANDINS_AES = smie_aes_round smie_aes_key_step
+# The MAC and the tweak outside their S-boxes, and the run-ahead pipeline of the search. Every
+# S-box is a stand-in that passes its byte through, so a path through a round misses the S-box
+# delay, which the S-box parts time instead. The MAC remainder stays far past 50,000 cells,
+# because its 23,000 pipeline flops take their enables as two gates each.
+SYN_STANDINS_AES = smie_sbox
 SYN_PART_mac_rest = smie_mac
 SYN_STANDINS_mac_rest = $(SYN_STANDINS_AES)
 SYN_PART_tweak_rest = smie_tweak

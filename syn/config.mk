@@ -30,7 +30,7 @@ ifneq ($(SMIE_DEFINES),)
 export VERILOG_DEFINES += $(foreach define,$(SMIE_DEFINES),-D $(define))
 endif
 
-# Runs that leave out the AES rounds, which the AES parts lay out, replace the modules named here
+# Runs that leave out the S-boxes, which the S-box parts lay out, replace the modules named here
 # with the files of the same name in syn/parts/standin.
 ifneq ($(SMIE_STANDINS),)
 export VERILOG_FILES := $(filter-out $(addprefix $(SMIE_ROOT)/rtl/,$(addsuffix .sv,$(SMIE_STANDINS))),\
