@@ -38,12 +38,12 @@ SYN_DEFINES_arb_small = SMIE_NUM_SLOTS=16
 # S-box is a stand-in that passes its byte through, so a path through a round misses the S-box
 # delay, which the S-box parts time instead. The MAC remainder stays far past 50,000 cells,
 # because its 23,000 pipeline flops take their enables as two gates each.
-SYN_STANDINS_AES = smie_sbox
+SYN_STANDINS_SBOX = smie_sbox
 SYN_PART_mac_rest = smie_mac
-SYN_STANDINS_mac_rest = $(SYN_STANDINS_AES)
+SYN_STANDINS_mac_rest = $(SYN_STANDINS_SBOX)
 SYN_PART_tweak_rest = smie_tweak
-SYN_STANDINS_tweak_rest = $(SYN_STANDINS_AES)
-SYN_STANDINS_search_ahead = $(SYN_STANDINS_AES)
+SYN_STANDINS_tweak_rest = $(SYN_STANDINS_SBOX)
+SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
