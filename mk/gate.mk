@@ -37,10 +37,11 @@ endef
 
 .PHONY: gate gate-reset gate-reset-top gate-test
 
-# both checks run to their end, and either fails the target
+# every check runs to its end, and any fails the target
 gate:
 	@status=0; \
 	$(MAKE) -s gate-reset || status=1; \
+	$(MAKE) -s gate-units || status=1; \
 	$(MAKE) -s gate-test || status=1; \
 	exit $$status
 
