@@ -1531,8 +1531,8 @@ Gate-level tests
 
 ``make gate`` checks the netlist that ``make synth`` writes, or the one named
 by ``GATE_NETLIST``. It reads the cell models from the flow directory in
-``FLOW_HOME``, is run by hand after synthesis and is not part of CI. Both checks
-below run to their end, and the target fails if either fails or cannot run.
+``FLOW_HOME``, is run by hand after synthesis and is not part of CI. The three
+checks below run to their end, and the target fails if any fails or cannot run.
 
 ``gate-test`` builds the top-level testbench against the netlist in place of
 the RTL and runs ``top_port0`` with seed 11 from random initial state, with the
@@ -1550,6 +1550,19 @@ netlist at once. The target therefore splits the netlist into its units,
 verilates each unit alone into a library, and builds the testbench with the
 glue module of ``smie_top`` and those libraries. The C++ is compiled without
 optimization.
+
+``gate-units`` builds the top-level testbench 18 times, each time with one
+unit's synthesized netlist in place of its RTL and every other unit left as
+RTL. ``dv/gate/unit_wrapper.py`` renames the netlist module and wraps it in a
+module with the RTL name and parameters. The four ingress ports share one RTL
+module, so the wrapper of a port picks the netlist for its own ``PORT`` and a
+renamed RTL copy for the other three. Each build runs one short test with the
+full scoreboard: ``top_maint_cmds`` (seed 49) for the maintenance source, the
+initializer and the scrubber, ``top_search_w1_time`` (seed 86) for the
+correction search and ``top_random_mixed`` (seed 21) for every other unit. The
+bind files of checkers that bind into the substituted unit, or name its
+internal signals, are left out of that build (``mk/gate_units.mk`` lists them
+per unit). A netlist whose RTL stamp differs from the tree fails its unit.
 
 ``gate-reset`` checks every unit of ``smie_top`` and the glue of ``smie_top``,
 each from its own netlist, in Icarus (``-g2012``). A unit uses its routed
