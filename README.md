@@ -116,8 +116,10 @@ model through one make job server and runs every test from one queue with one
 slot per core, and `make mutants` runs one row per core.
 
 Other targets: `make model` runs the Murphi models (installs the Debian package
-rumur if missing), `make synth`, `make synth-unit` and `make pnr` run the
-OpenROAD flow (see `syn/`), `make gate` runs the gate-level checks,
+rumur if missing), `make synth`, `make synth-unit`, `make pnr`,
+`make pnr-parts` and `make pnr-synth-<run>` run the OpenROAD flow (see `syn/`),
+`make gate` runs the gate-level checks (`make gate-reset`, `make gate-units`
+and `make gate-test`),
 `make search-w3` runs one full weight-3 correction at the unit level and
 `make search-w3-top` one at the top level.
 
@@ -136,150 +138,255 @@ targets are the requirements' figures.
 | Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.966 | `make test` (`top_throughput_pool`) |
 | Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 28 worst, 24.0 mean | `make test` (`top_latency`) |
-| Lowest weighted share of ports 1 to 3 while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, 10,000 cycles | at least 90% | 93% (port 2, weight 2) | `make test` (`top_fairness`) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 83.6% (port 2, weight 2, seed 54), a miss | `make test` (`top_fairness`, listed as failing) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level | | 22,372,038 | `make search-w3` |
-| Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job (commit ce7467e) | | 22,372,074 (PASS, 130 CPU minutes) | `make search-w3-top` |
+| Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
+| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 53 worst over 480 jobs, 12 seeds, bound there 234 | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 53aa23d, 2026-12-21 | at most 30 minutes | 14.7 minutes, 98.7 CPU minutes | `.ci/run` (`make ci`) |
-| Same confined to 2 cores (`taskset -c 0,1`) on a shared machine, commit 1c5fc76, 2026-12-21 | at most 150 CPU minutes | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
-| `smie_faultq` routed: setup slack slow and fast corner, hold slack, router DRC | at least 0, 0 DRC | +889 ps, +1,500 ps, +22 ps and +12 ps, 0 | `make pnr SYN_PNR_UNITS=smie_faultq` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit d0066f1, 2026-12-21 | at most 30 minutes | 22.8 minutes, 143.1 CPU minutes, beside three gate-level builds | `.ci/run` (`make ci`) |
+| `.ci/run` confined to 2 cores (`taskset -c 0,1`) on a shared machine, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
-The synthesis figures below were measured before the job-owned stale level,
-the release wait for maintenance operations and the ingress tracker hold
-changed the op table, correction search, maintenance source and ingress, and
-`make synth` has not been rerun since.
+The fairness figure is a lower bound. `top_fairness` computes what each port is
+owed from the handshakes it sees, with bounds that can only raise the owed share
+or lower the received one (`doc/testplan.rst`, Fairness).
+
+### Synthesis
 
 `make synth` synthesizes the full-size default build at 2,500 ps unit by unit
 and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
 Synthesis). Ports carry 500 ps of input and output delay from
-`syn/constraint.sdc`, so a path from a port starts 500 ps into the cycle. The
-whole design has 1,588,640 cells and 52 RAM macros in 223,308 µm², with a worst
-setup slack of +567.7 ps at WC and +1,295.9 ps at BC, and no negative setup
-path. Hold slack before the clock tree is built is +47.7 ps at WC and -2.0 ps
-at BC; it is reported only, because hold is repaired after placement. The
-longest unit run, the op table's, took 88 minutes on a shared 8-core machine,
-and stitching and timing took 29 minutes more.
+`syn/constraint.sdc`, so a path from a port starts 500 ps into the cycle. Run
+on commit d368f68, whose RTL is that of this tree, the whole design has
+1,595,390 cells and 52 RAM macros in 224,283 µm², with a worst setup slack of
++567.7 ps at WC and +1,293.3 ps at BC, and no negative setup path. Hold slack
+before the clock tree is built is +47.7 ps at WC and -2.0 ps at BC. It is
+reported only, because hold is repaired after placement. The run
+(`make synth SYN_JOBS=8`) took 66 minutes on 8 cores beside other builds, of
+which the op table's unit run took 61 minutes and stitching and timing 4. Every netlist carries the RTL stamp of
+`syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
+differs from the tree.
 
 | Unit instance | Cells | Area (µm²) | RAM macros | Worst setup slack into the unit | Worst path |
 |---|---|---|---|---|---|
-| `g_ingress[0..3].u_ingress` | 47,196 each | 6,351 each | 0 | +1,152.0 ps | `s_axi_wvalid[1]` to the port's read arrival FIFO |
-| `u_optable` | 411,662 | 51,816 | 0 | +1,248.1 ps | arbiter pick slot to an entry's queued flag |
-| `u_arb` | 176,881 | 22,515 | 0 | +748.2 ps | search job watch slot to the deficit register of the last stage |
+| `g_ingress[0..3].u_ingress` | 47,291 each | 6,404 each | 0 | +1,145.5 ps | `s_axi_wvalid[1]` to the port's write arrival FIFO |
+| `u_optable` | 415,838 | 52,366 | 0 | +1,315.0 ps | arbiter pick slot to an entry's queued flag |
+| `u_arb` | 176,881 | 22,515 | 0 | +786.7 ps | pick register to a request deficit register |
 | `u_mac` | 289,685 | 38,670 | 0 | +567.7 ps | round 10 key of the final AES to `mac_out` |
 | `u_tweak` | 83,407 | 12,459 | 8 | +1,079.3 ps | key store RAM read to the round 2 state |
 | `u_keystore` | 39,861 | 10,013 | 3 | +1,420.7 ps | downstream R slice count to `keystore_slot_gen` |
-| `g_search.u_search` | 266,117 | 33,810 | 0 | +1,074.5 ps | ingress arrival FIFO pointer to a job's stale watch |
-| `u_wpath` | 42,739 | 12,700 | 29 | +1,486.2 ps | `s_axi_wvalid` to the write buffer entry |
-| `u_rverify` | 14,453 | 4,279 | 8 | +1,169.4 ps | `mac_out` to the upstream R register |
+| `g_search.u_search` | 268,311 | 34,018 | 0 | +1,035.4 ps | ingress arrival FIFO pointer to a job's stale watch |
+| `u_wpath` | 42,739 | 12,700 | 29 | +1,483.3 ps | `s_axi_wvalid` to the write buffer entry |
+| `u_rverify` | 14,453 | 4,279 | 8 | +1,167.3 ps | `mac_out` to the upstream R register |
 | `u_dnport` | 26,120 | 4,239 | 2 | +1,463.8 ps | `m_axi_rid` to the R slice |
 | `u_faultq` | 6,104 | 1,362 | 2 | +1,484.4 ps | downstream write completion to a fault bank |
 | `u_regs` | 29,496 | 3,881 | 0 | +1,056.6 ps | `paddr` to `key1_q` |
-| `u_init` | 5,135 | 680 | 0 | +869.8 ps | ingress arrival FIFO pointer to the run line register |
+| `u_init` | 5,135 | 680 | 0 | +901.0 ps | ingress arrival FIFO pointer to the run line register |
 | `g_scrub.u_scrub` | 7,630 | 1,028 | 0 | +884.4 ps | region register to region register |
-| `u_maint` | 613 | 82 | 0 | +1,455.9 ps | ingress arrival FIFO pointer to the maintenance request |
-| top level and outputs | 23 | 1 | 0 | +1,080.3 ps | `s_axi_wvalid` of port 1 to `s_axi_wready` of port 2 |
+| `u_maint` | 613 | 89 | 0 | +1,475.4 ps | ingress arrival FIFO pointer to the maintenance request |
+| top level and outputs | 23 | 1 | 0 | +1,077.5 ps | `s_axi_wvalid` of port 1 to `s_axi_wready` of port 3 |
 
-Cells and area are each unit's own synthesis report; the slack and paths come
-from the stitched design (`make synth`). The op table maps with ABC's area
-script (`syn/config.mk`), and every other unit with the flow's speed script.
+Cells and area are each unit's own synthesis report, and the slack and paths
+come from the stitched design. The op table maps with ABC's area script
+(`syn/config.mk`), and every other unit with the flow's speed script.
 
-`make test` ends with 124,280 passed and 0 failed checks. The unit testbenches
-count individual checks (crypto 99,209, key store and registers 24,032,
-correction search 608, register header 218) or tests (ingress and downstream
-port 24, op table and arbiter 29 on each of two seeds, write path and read
-verifier 17), and the top-level suite counts 93 tests on the default build and
-21 on the minimal build. `make lint` and `make elab` are clean on both builds.
-The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
-1.7e-12 for weight limits 1, 2 and 3.
+### Gate level
 
-`make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
+`make gate-reset` takes each of the 18 unit netlists and the glue of `smie_top`
+from X through reset in Icarus. All 19 pass on the netlists of commit d368f68.
+The largest, the op table's, compiles in 57 s and runs in 121 s with a peak of
+4.2 GB.
+
+`make gate-units` builds the top-level testbench with Verilator 18 times, once
+for each unit with its synthesized netlist in place of its RTL and every other
+unit left as RTL, and runs one short test with the full scoreboard. Before each
+build it checks the netlist's RTL stamp. The
+maintenance units run `top_maint_cmds`, the search a weight-1 correction
+(`top_search_w1_time`), and every other unit `top_random_mixed`.
+
+| Unit netlist | Test (seed) | Result | Build, Verilator and C++ (s) | Run (s) | Checkers left out |
+|---|---|---|---|---|---|
+| `smie_maint` | `top_maint_cmds` (49) | PASS | 459 | 1.9 | `smie_maint_chk` |
+| `smie_init` | `top_maint_cmds` (49) | PASS | 390 | 2.0 | `smie_init_chk` |
+| `smie_scrub` | `top_maint_cmds` (49) | PASS | 386 | 3.4 | `smie_scrub_chk` |
+| `smie_faultq` | `top_random_mixed` (21) | PASS | 152 | 15.1 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
+| `smie_rverify` | `top_random_mixed` (21) | PASS | 278 | 21.7 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
+| `smie_dnport` | `top_random_mixed` (21) | PASS | 261 | 22.1 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
+| `smie_wpath` | `top_random_mixed` (21) | PASS | 354 | 20.6 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
+| `smie_regs` | `top_random_mixed` (21) | PASS | 303 | 20.4 | `smie_regs_chk` |
+| `smie_keystore` | `top_random_mixed` (21) | PASS | 305 | 22.8 | `smie_keystore_chk`, `smie_top_chk` |
+| `smie_tweak` | `top_random_mixed` (21) | PASS | 382 | 26.0 | `smie_tweak_chk`, `smie_ram_1r1w_chk` |
+| `smie_ingress_port0` | `top_random_mixed` (21) | PASS | 432 | 39.4 | `smie_ingress_chk` |
+| `smie_ingress_port1` | `top_random_mixed` (21) | PASS | 329 | 26.9 | `smie_ingress_chk` |
+| `smie_ingress_port2` | `top_random_mixed` (21) | PASS | 382 | 30.7 | `smie_ingress_chk` |
+| `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 369 | 20.2 | `smie_ingress_chk` |
+| `smie_arb` | `top_random_mixed` (21) | PASS | 896 | 27.0 | `smie_arb_chk`, `smie_arb_group_chk` |
+| `smie_mac` | `top_random_mixed` (21) | not finished, stopped while verilating | | | `smie_mac_chk` |
+| `smie_optable` | `top_random_mixed` (21) | not finished, stopped while verilating | | | `smie_optable_chk`, `smie_top_chk` |
+| `smie_search` | `top_search_w1_time` (86) | PASS | 3,767 | 3.4 | `smie_search_chk` |
+
+The checkers bound into a substituted unit, or naming its internal signals, are
+left out of its build. `smie_top_chk` names signals of the op table and the key
+store, and `smie_ram_1r1w_chk` is bound into every RAM of the units with
+one-read one-write RAMs, so both leave with those units.
+
+`make gate-test`, which runs the whole stitched netlist in the same testbench,
+was not run on these netlists.
+
+### Layout
+
+Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc` at
+2,500 ps, with separate minimum and maximum delays on every port, because the
+MAC alone is close to 290,000 cells. `make pnr` takes the units under 50,000
+cells through routing and extraction whole, with port 0 of the ingress standing
+for the four. `make pnr-parts` lays out the larger units through parts at the
+parameters their parents give them: the AES stage of
+`syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
+last stage of the tweak and search pipelines), the S-box between two registers
+at 16 and 4 bytes, the op table and arbiter sub-units, the op table at 32
+entries and 8 slots and the arbiter at 16 slots through the package size
+defines, the four control units of the correction search, and the MAC and the
+tweak pipeline and the run-ahead pipeline of the search with every S-box
+replaced by the pass-through of `syn/parts/standin/smie_sbox.sv`. Every round
+keeps its shift rows, mix columns and key addition and every pipeline register
+stays, while a path through a round is timed without the S-box delay, which the
+S-box parts time between registers. The flow's black boxes are not used,
+because OpenROAD cannot read a netlist with a black-box instance. The ready
+lists are laid out with all 256 entries but the 129 lists of an eight-slot
+table, because the 1,025 lists of the full size come to about 200,000 cells.
+`make pnr-synth-<run>` synthesizes one run alone and reports its cells and
+macros. `syn/pnr_report.py` prints one row
+per run from the flow's reports and fails on a missing report or a line it
+cannot read. Every layout runs alone with every core (`SYN_CORES` defaults to
+`nproc`).
+
+The runs below were made one at a time on commit 8509b2f, whose RTL is that of
+this tree, on 8 cores. Each is routed with every net connected, no router
+violation and no negative setup or hold slack at either corner.
+
+| Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +40.8 | 5 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
+| `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +36.5 | 9 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
+| `smie_faultq` | 8,085 | 2 | 1,491 | 7,679 | +792.7 / +1,436.9 | +45.6 / +27.1 | 12 | 5.6 | `make pnr SYN_PNR_UNITS=smie_faultq` |
+| `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
+| `smie_rverify` | 18,415 | 8 | 4,583 | 18,256 | +329.6 / +1,196.8 | +48.3 / +8.4 | 28 | 8.6 | `make pnr SYN_PNR_UNITS=smie_rverify` |
+| `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
+
+Cell counts are those after placement, with buffers, tap cells and the clock
+tree. The table below gives every RTL module with the run that lays it out.
+
+| Module | Run | Routed on this RTL |
+|---|---|---|
+| `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes |
+| `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
+| `smie_ram_1r1w` | inside `smie_faultq`, `smie_rverify`, `smie_dnport` (also `smie_wpath`, `tweak_rest`) | yes |
+| `smie_regs` | whole | not yet run |
+| `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | not yet run |
+| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
+| `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
+| `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | not yet run |
+| `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | not yet run |
+| `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
+| `smie_optable_merge`, `smie_optable_wake`, `smie_optable_lists` | their own parts, also in `optable_small` | not yet run |
+| `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
+| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | not yet run |
+| `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last` | not yet run |
+| `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
+| `smie_search_jobs`, `smie_search_ctrl`, `smie_search_feed`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
+| `smie_search_aes` | `search_ahead`, its rounds in `aes_last` | not yet run |
+| `smie_search` | none whole (108,956 cells without S-boxes). Its compare stage, about 100 flops and a popcount, is in no run | no |
+| `smie_top`, `smie_rst_sync` | none. The glue is five cells and the unit instances, and laying it out would need abstracts of the units | no |
+
+The four packages hold no logic of their own.
+
+Arrays over 4,096 bits map to the platform's fakeram and fakeregfile macros,
+except the op table's line CAM (256 x 34), compared in every cycle, and the
+ready-list head and tail tables (1,025 x 8), written up to three times in one
+cycle, which stay flops. After synthesis `syn/check_memories.py` lists every
+inferred memory over 4,096 bits and fails on any that `syn/flop_arrays.txt`
+does not name.
+
+### Tests, coverage, formal and planted faults
+
+On commit d0066f1 `make test` ends with 124,280 passed and 0 failed checks, and
+`top_fairness` fails as a listed known issue. The unit testbenches count individual checks (crypto 99,209, key store and
+registers 24,032, correction search 608, register header 218) or tests (ingress
+and downstream port 24, op table and arbiter 29 on each of two seeds, write path
+and read verifier 17), and the top-level suite counts 94 tests on the default
+build and 21 on the minimal build. `make lint` and `make elab` are
+clean on both builds. The false-correction bound of `doc/collision.rst` is
+3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3, computed from the
+formula on that page with no make target.
+
+On the same commit `make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
 branches (1,079) of `rtl/*.sv` over every test suite, after four waivers of 13
 counters with their reasons in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
-block and branch counters, as `doc/testplan.rst` defines them; expression and
+block and branch counters, as `doc/testplan.rst` defines them. Expression and
 toggle coverage are not measured. `make formal` runs nine proofs: the FIFO, the
 read order, the ready lists, the wake stages, the key use count, the fault
 queue, the arbiter group, the maintenance pick and the whole op table (answer
 order per line and per ID, single answers, the list bound and the merge into a
 freed entry, at 4 entries and 2 slots), every one unbounded, at the sizes
 listed in `doc/testplan.rst`. `make mutants` kills 46 of the 49 planted faults
-with the one test each row names; M26 is proved equivalent and M29 and M58 are
+with the one test each row names. M26 is proved equivalent and M29 and M58 are
 waived.
 
-Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, because
-the MAC alone is close to 290,000 cells. `make pnr` takes the units under
-50,000 cells through routing and extraction whole, with port 0 of the ingress
-standing for the four. `make pnr-parts` lays out parts of the larger units at
-the parameters their parents give them: the AES stage of
-`syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
-last stage of the tweak and search pipelines), the S-box between two registers
-at 16 and 4 bytes, and `smie_optable_merge`, `smie_optable_wake`,
-`smie_optable_lists`, `smie_arb_group` and `smie_arb_source`. The full-size
-figures stay those of `make synth`. `syn/pnr_report.py` prints one row per run
-from the flow's reports and fails on a missing report or a line it cannot
-read. Arrays over 4,096 bits map to the
-platform's fakeram and fakeregfile macros, except the op table's line CAM
-(256 x 34), compared in every cycle, and the ready-list head and tail tables
-(1,025 x 8), written up to three times in one cycle, which stay flops. After
-synthesis `syn/check_memories.py` lists every inferred memory over 4,096 bits
-and fails on any that `syn/flop_arrays.txt` does not name.
+`make model` runs the two Murphi models in six scenarios, all without error, in
+about 10.5 minutes on 2 threads (`doc/ordering.rst` gives the states and rules
+of each).
 
 ## Known issues
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. No test is listed there
-now.
+pass fails the run until it is removed from the list. One test is listed:
+`top_fairness`.
 
+- Fairness misses its target. Measured against the share that
+  `doc/interface.rst` defines, port 2 (weight 2) receives 0.836 of what it is
+  owed in its lowest window of 10,000 cycles with seed 54, and 0.862 and 0.846
+  with seeds 154 and 254, while port 3 (weight 1) receives 0.96 to 1.01. The
+  four ports together use 0.994 MAC slots per cycle, so the loss is in how
+  slots are divided among the ports. The cause in the arbiter has not been
+  established, and no RTL change has been made for it.
+- Layout misses its release figure. Six whole-unit runs are routed with every
+  figure met (Layout). The whole-unit runs of `smie_regs`, `smie_keystore`,
+  `smie_wpath` and `smie_ingress` and every run of `make pnr-parts` have not
+  been started, because each layout runs alone and together they are
+  estimated at about 13 hours on 8 cores. `mac_rest` (108,816 cells) and
+  `search_jobs` (66,067 cells) stay past 50,000 cells, and the top-level glue
+  and the compare stage of `smie_search` are in no layout run.
+- The gate-level checks are incomplete. `make gate-units` passes for 16 of the
+  18 unit netlists. The Verilator builds with the netlists of `smie_mac` and
+  `smie_optable` had not finished verilating after 65 minutes, at 2.7 and
+  4.0 GB, where the search's took 58 minutes, and were stopped. `make gate-test`,
+  the whole stitched netlist in the testbench, was not run on the current
+  netlists. In an earlier round on older netlists, Icarus was stopped after 39
+  minutes and 10 GB while compiling it.
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
-  57 minutes of CPU time. The arbiter's worst path (78 pins) and the MAC's (82
+  57 minutes of CPU time. The arbiter's worst path (66 pins) and the MAC's (80
   pins) are past 30 gate levels, although both keep more than 500 ps of slack.
-- Layout misses its release figure. Of the units laid out whole, only
-  `smie_faultq`, `smie_init`, `smie_maint` and `smie_scrub` have been routed
-  (in an earlier round) with no negative slack and no router violation. In the
-  latest round, on a shared machine, `smie_rverify` (14,453 cells) reached
-  detailed routing after 2 hours 14 minutes with +290.0 ps of setup slack at WC
-  and +57.0 ps of hold slack after global routing, and was stopped in its first
-  routing pass to keep two layouts within their memory allowance. `smie_dnport`
-  (26,120 cells) reached the second routing pass with 4,915 open violations and
-  +811.5 ps of setup slack after global routing, and was stopped at the end of
-  the round. `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress` and the
-  parts of `make pnr-parts` were not started. These are the best figures of two
-  attempts.
-- `make gate-reset` passes for the glue of `smie_top` and for 14 of the 18 unit
-  netlists (`smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`,
-  `smie_rverify`, `smie_dnport`, `smie_keystore`, `smie_regs`, `smie_wpath`,
-  `smie_tweak` and the four ingress ports), all of them synthesized netlists of
-  the RTL before the latest ingress, op table and search changes. It fails
-  because `smie_arb`, `smie_mac`, `smie_search` and `smie_optable` have no
-  netlist. `make gate-test` on the stitched netlist has not been run, because it
-  needs `make synth` of the whole design. In the round before, Icarus was
-  stopped after 39 minutes and 10 GB while compiling the stitched netlist, and
-  the per-unit Verilator build had not finished. These are the best figures of
-  two attempts.
-- The full weight-3 correction at the top level (`make search-w3-top`) ran
-  to its end on commit ce7467e, before the job epochs and the release changes
-  of the correction search. It has not been rerun on the current RTL. In CI
-  weight-3 jobs are started and ended by a release or a reset.
-- A fault record filed after its slot was released and bound to another domain
-  cannot happen, because a release waits for every operation of the slot
-  merged before it, writes until their downstream B. `top_fault_rebind` checks
-  the reachable case, records of reads and writes granted before the release
-  filed to the owner at grant.
+- The wait of a correction job after a FIXED result cannot be seen exactly at
+  the ports. `top_search_fixed_wait_load` takes the grant of the write-back as
+  the earlier of the first FIXED read and the write-back's downstream AW, and
+  allows the raw read 400 cycles to reach memory on top of the bound, so it
+  catches only a wait far past the bound. The worst wait it saw was 53 cycles.
+- A release waits for every maintenance operation of its slot, so same-line
+  requests of other slots can lengthen it.
+- The full weight-3 correction runs outside CI (`make search-w3-top`, 123 CPU
+  minutes). In CI weight-3 jobs are started and ended by a release or a reset.
 - The op table proof (`make formal`, `smie_optable`) closes at 4 entries and 2
   slots. At 8 entries the induction step had not finished after 12 minutes.
   That no merged operation is lost is argued from the proved invariants and the
   wake stage proof, not proved as a liveness property.
-- The bound on the wait of a correction job after a FIXED result (206 cycles
-  plus the MAC input cycles taken by later reads and key writes) is derived,
-  not tested under load. In every test run it was 12 cycles.
 - A planted fault caught by a top-level test ends at 50 errors or at the cycle
   watchdog, not at the first failing check, because the top-level testbench has
   no stop at the first failure.
@@ -288,20 +395,16 @@ now.
 - The initializer keeps at most 48 lines in flight, which holds it to about
   0.28 lines per cycle at a memory latency of 120. The scrubber keeps at most 8
   reads in flight, about 0.05 reads per cycle however short the interval.
-- After a FIXED result the domain's next correction job waits to send its raw
-  read until the write path has taken the corrected line, at most 206 cycles
-  after the write-back's grant plus the MAC input cycles taken by later reads
-  and key writes. A release waits for every maintenance operation of its slot,
-  so same-line requests of other slots can lengthen it.
 - The requirements name a 64-entry address table. Same-line requests are
   serialized by the 256-entry op table's line compare instead, because 64
   entries would limit throughput to about 0.42 lines per cycle
-  (`doc/design.rst`).
-- The Murphi pipeline model was rerun on the ready lists (two scenarios, the
-  second without partial writes to stay under five minutes). It leaves out the
-  arbiter tree, the write-back lists and more than two completions per cycle.
-  The message model was moved to the ready lists and rerun in four scenarios,
-  cut down to stay under five minutes (`doc/ordering.rst`).
+  (`doc/design.rst`, Op table).
+- The Murphi pipeline model leaves out the arbiter tree, the write-back lists
+  and more than two completions per cycle, and its second scenario has no
+  partial writes, to stay under five minutes (`doc/ordering.rst`). The
+  rule-removal run of P2 (`FWD_CPL=false`) took 297 s of its 300 s limit on a
+  loaded machine. Cases P7 and P8 are shown by op table unit tests only, and
+  no model constant reproduces P5 and P6.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
