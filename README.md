@@ -206,7 +206,10 @@ for each unit with its synthesized netlist in place of its RTL and every other
 unit left as RTL, and runs one short test with the full scoreboard. Before each
 build it checks the netlist's RTL stamp. The
 maintenance units run `top_maint_cmds`, the search a weight-1 correction
-(`top_search_w1_time`), and every other unit `top_random_mixed`.
+(`top_search_w1_time`), and every other unit `top_random_mixed`. All 18 pass on
+the netlists of commit d368f68. The op table's build took 75 minutes, 71 of
+them in Verilator at a peak of 8.1 GB, and the MAC's and the search's took 74
+and 63 minutes.
 
 | Unit netlist | Test (seed) | Result | Build, Verilator and C++ (s) | Run (s) | Checkers left out |
 |---|---|---|---|---|---|
@@ -225,8 +228,8 @@ maintenance units run `top_maint_cmds`, the search a weight-1 correction
 | `smie_ingress_port2` | `top_random_mixed` (21) | PASS | 382 | 30.7 | `smie_ingress_chk` |
 | `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 369 | 20.2 | `smie_ingress_chk` |
 | `smie_arb` | `top_random_mixed` (21) | PASS | 896 | 27.0 | `smie_arb_chk`, `smie_arb_group_chk` |
-| `smie_mac` | `top_random_mixed` (21) | not finished, stopped while verilating | | | `smie_mac_chk` |
-| `smie_optable` | `top_random_mixed` (21) | not finished, stopped while verilating | | | `smie_optable_chk`, `smie_top_chk` |
+| `smie_mac` | `top_random_mixed` (21) | PASS | 4,412 | 13.7 | `smie_mac_chk` |
+| `smie_optable` | `top_random_mixed` (21) | PASS | 4,519 | 16.2 | `smie_optable_chk`, `smie_top_chk` |
 | `smie_search` | `top_search_w1_time` (86) | PASS | 3,767 | 3.4 | `smie_search_chk` |
 
 The checkers bound into a substituted unit, or naming its internal signals, are
@@ -235,7 +238,14 @@ store, and `smie_ram_1r1w_chk` is bound into every RAM of the units with
 one-read one-write RAMs, so both leave with those units.
 
 `make gate-test`, which runs the whole stitched netlist in the same testbench,
-was not run on these netlists.
+has not completed. On the netlists of commit d368f68 it builds each unit netlist
+as a Verilator library, one after the other, and then the testbench. That run
+was stopped after about nine minutes, when the arbiter's library was built and
+the next unit's was being verilated. The unit builds of `make gate-units` above
+add up to about 4.4 hours of Verilator and C++ time once the testbench's own
+share is taken out, so the stitched build is expected to need about as long.
+An earlier attempt in Icarus, on older netlists, was stopped after 39 minutes
+and 10 GB while compiling. Neither attempt reached a simulation.
 
 ### Layout
 
@@ -362,13 +372,12 @@ pass fails the run until it is removed from the list. One test is listed:
   estimated at about 13 hours on 8 cores. `mac_rest` (108,816 cells) and
   `search_jobs` (66,067 cells) stay past 50,000 cells, and the top-level glue
   and the compare stage of `smie_search` are in no layout run.
-- The gate-level checks are incomplete. `make gate-units` passes for 16 of the
-  18 unit netlists. The Verilator builds with the netlists of `smie_mac` and
-  `smie_optable` had not finished verilating after 65 minutes, at 2.7 and
-  4.0 GB, where the search's took 58 minutes, and were stopped. `make gate-test`,
-  the whole stitched netlist in the testbench, was not run on the current
-  netlists. In an earlier round on older netlists, Icarus was stopped after 39
-  minutes and 10 GB while compiling it.
+- `make gate-test`, the whole stitched netlist in the testbench, has not
+  completed in two attempts (Gate level). The Verilator build was stopped after
+  about nine minutes with one of 18 unit libraries built, and an Icarus build
+  of older netlists after 39 minutes and 10 GB. The stitched netlist has not
+  been simulated. Every unit netlist passes its own top-level test
+  (`make gate-units`).
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
