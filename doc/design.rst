@@ -221,7 +221,7 @@ successor that enters w1 after its predecessor is appended after it. The wait
 on the append is therefore released when the predecessor is in w1, and w0 takes
 such a successor in the next cycle ahead of the round robin, so a chain of
 same-ID requests of one list leaves a hazard behind at one entry per cycle.
-Merge stage 1 resolves a same-list ID predecessor from its registered state: a
+Merge stage 1 resolves a same-list ID predecessor from its registered state. A
 predecessor that is queued or in w2 lets the new entry append on lane M in the
 same cycle, because lane W goes ahead of lane M in one list. A predecessor in
 w1 makes the new entry pending without a link. Otherwise the link is set and
@@ -256,13 +256,14 @@ Merge stages
 The merge takes two stages. Stage 0 compares against the registered table and
 takes the refused mark from the closing bit of the slot, one cycle after the
 arrival is accepted. Stage 1 writes the entry, its links, its refused mark and
-its list. Stage 0 forwards two events of its own cycle: an arrival in stage 1
+its list. Stage 0 forwards two events of its own cycle. An arrival in stage 1
 with the same line or ID group is the predecessor, and an entry completing in
-this cycle is no hazard predecessor. Stage 1 drops a hazard link whose predecessor completes
-in its cycle and resolves the ID link as described above. The refused mark is
-needed for safety as well as progress, because the registered live query can
-miss an entry still in the merge stages when a release frees its slot. The
-models behind these rules are described in ``doc/ordering.rst``.
+this cycle is no hazard predecessor. Stage 1 drops a hazard link whose
+predecessor completes in its cycle and resolves the ID link as described above.
+The refused mark is needed for safety as well as progress, because the
+registered live query can miss an entry still in the merge stages when a release
+frees its slot. The models behind these rules are described in
+``doc/ordering.rst``.
 
 The free entry for the next arrival is found one cycle ahead of its use and
 held in ``alloc_op_q``. An arrival is taken only in a cycle in which an entry is
@@ -599,9 +600,11 @@ The AR queue (16 entries) issues reads while fewer than 128 are outstanding. The
 R register slice feeds the MAC input and back-pressures the memory only when the
 MAC input is given to a merge or blocked for a key write. The slot of each read
 is kept by op index from AR issue. Tagged lines from the write queue are split
-into independent AW and W queues and issued while fewer than 64 writes are
-outstanding from AW to B. Slot, domain and line of each write are kept by op
-index from AW issue, so a BRESP error can be filed to the right domain.
+into independent two-entry AW and W queues. A line is taken into them only
+while fewer than 64 writes are counted from that point to their B, so at most
+64 are outstanding from AW to B. Kind, slot, domain and line of each write are
+kept by op index from the same point, so a BRESP error can be filed to the
+right domain.
 
 Key store
 ---------
@@ -653,16 +656,15 @@ Zeroization             After reset, writes zeros into all 64 rows of each
 ======================  ========================================================
 
 Each page can have one key store command in progress, so up to eight run at
-once. The register block hands a command over as soon as its page issues it, one
-per cycle, round robin over the pages issuing in the same cycle, and the key
-store checks it against the slot table in that order. Each slot drains on its
-own counter, so a master that stops taking R delays only the commands of the
-slots it reads. Slots that have drained queue for the key RAM write in the order
-they finished (lower page first in one cycle), and the key store writes the
-copies for one slot at a time with the block protocol above. A release then
-waits for the op table's live report of its slot, and the query visits the
-releasing slots in turn. The key store reports at most one completion per cycle,
-naming the page.
+once. The register block hands a command over right after its CMD write, and the
+key store checks the commands against the slot table in the order of their CMD
+writes. Each slot drains on its own counter, so a master that stops taking R
+delays only the commands of the slots it reads. Slots that have drained queue
+for the key RAM write in the order they finished (lower page first in one
+cycle), and the key store writes the copies for one slot at a time with the
+block protocol above. A release then waits for the op table's live report of its
+slot, and the query visits the releasing slots in turn. The key store reports at
+most one completion per cycle, naming the page.
 
 Maintenance source
 ------------------
@@ -736,12 +738,11 @@ issued all its lines ends with OK once the last one has ended.
 
 Alone, the initializer is bound by its 48 lines in flight over a round trip of
 about 170 cycles with a 120-cycle memory (maintenance register, merge, arbiter,
-tweak, write-tag queue, MAC, write queue, memory). The rate measured by
-``top_init_rate`` in ``make test`` is 0.282 lines per cycle for a 2,048-line
-job. Under full
-upstream load with all weights at 1 the source is owed a fifth of the MAC
-slots, but the longer round trip of a loaded write queue leaves the job at
-0.110 lines per cycle.
+tweak, write-tag queue, MAC, write queue, memory), which gives about 0.28 lines
+per cycle. Under full upstream load with all weights at 1 the source is owed a
+fifth of the MAC slots, but the longer round trip of a loaded write queue
+leaves the job well below that. ``top_init_rate`` in ``make test`` prints both
+rates for a 2,048-line job.
 
 Scrubber
 ~~~~~~~~
@@ -870,15 +871,19 @@ w       Candidates     Setups        Engine cycles   CMD to result, unit
 ======  =============  ============  ==============  =======================
 1       513            2             515             724 (measured)
 2       131,329        513           131,842         132,042 (measured)
-3       22,370,049     1,788         22,371,837      22,372,038 (measured)
+3       22,370,049     1,788         22,371,837      See below
 ======  =============  ============  ==============  =======================
 
-The last column was measured in the unit testbench (``make test-search`` for
-weights 1 and 2, ``make search-w3`` for weight 3) with a raw read returning
-about 135 cycles after the request, and includes the prologue (about 30 cycles),
-the drain of the last candidates (22 cycles) and the write-back's grant. At the
-top level the raw read takes about 140 cycles, so a weight-2 job ends about
-132,100 cycles after its CMD write, within the target of 135,000.
+The last column was measured in the unit testbench (``make test-search``) with a
+raw read returning about 135 cycles after the request, and includes the prologue
+(about 30 cycles), the drain of the last candidates (22 cycles) and the
+write-back's grant. The weight-3 figure of ``make search-w3``, 22,372,038
+cycles, was measured before the job epochs were added and has not been repeated
+on the current RTL. At the top level ``make search-w3-top`` measures 22,372,074
+cycles from the CMD write of a weight-3 job to its result. There the raw read
+takes about 140 cycles, so a weight-2 job is expected to end about 132,100
+cycles after its CMD write, and ``top_search_w2_time`` in ``make test`` checks
+it against the target of 135,000.
 
 Turns
 ^^^^^
@@ -945,12 +950,12 @@ control state.
 Epochs
 ^^^^^^
 
-A job takes a 2-bit epoch when its command is accepted, the lowest one without
-a raw read of the domain in flight, and its requests carry ``{epoch, domain}``
-in ``trk`` (``TRK_W`` is 5, ``DOMAIN_W`` 3). A raw read in flight when its job
-ends stays tracked by domain and epoch (``raw_fly_q``) until the op table
-refuses it or its line leaves the MAC pipeline. Its completion in the op table,
-when the MAC takes the line, is too early: a new job could take the epoch and
+A job takes a 2-bit epoch when its command is accepted, the lowest one without a
+raw read of the domain in flight, and its requests carry ``{epoch, domain}`` in
+``trk`` (``TRK_W`` is 5, ``DOMAIN_W`` 3). A raw read in flight when its job ends
+stays tracked by domain and epoch (``raw_fly_q``) until the op table refuses it
+or its line leaves the MAC pipeline. Its completion in the op table, when the
+MAC takes the line, is too early, because a new job could take the epoch and
 then load the old line. A raw read of an ended job therefore never loads the
 line store and is never taken for an event of the current job, and a new job
 does not wait for it.
@@ -1004,7 +1009,7 @@ granted, which is why the pipeline needs no stall.
      - At the R handshake
    * - Downstream write limit
      - 64
-     - At AW issue
+     - When the line enters the AW and W queues
      - At B
    * - Read response entry
      - 128
@@ -1070,7 +1075,7 @@ layout and carry behavioural models for simulation.
      - 1R1W
      - ``fakeregfile_64x64`` x 11
    * - Downstream write context
-     - 256 x 43
+     - 256 x 46
      - 1R1W
      - ``fakeregfile_128x64`` x 2
    * - Read response buffer
@@ -1229,7 +1234,7 @@ when the granted ones have passed their last key use. A release turns each
 ungranted operation of its slot into a refusal. Upstream operations merged after
 it carry the refused mark and are not counted, so a master that keeps naming the
 slot cannot stall it. The maintenance operations of the slot are counted until
-they complete, but no client issues one for a closing slot: the initializer
+they complete, but no client issues one for a closing slot. The initializer
 stops its job, the scrubber drops the region, the search ends the job, and the
 register block rejects CORRECT and INIT_RANGE on a slot that is not usable.
 Their number therefore only falls. Each of them is taken by the source within
@@ -1252,5 +1257,6 @@ granted operations, which finish without further grants, and it is granted or
 refused and completes. By induction all operations complete. The read of a
 partial write takes no entry, and the write cannot wait on itself. A write
 arrives only with all its data, and a master that holds back W data behind a
-read's response blocks only its later writes. The argument assumes that the memory answers all requests
-and that the masters accept R and B responses eventually.
+read's response blocks only its later writes. The argument assumes that the
+memory answers all requests and that the masters accept R and B responses
+eventually.
