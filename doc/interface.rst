@@ -203,10 +203,11 @@ Bursts
 
 A request with AxLEN other than 0 is not performed. A read burst is answered
 with AxLEN+1 consecutive R beats of zero data, SLVERR and RUSER 0, with RLAST on
-the last beat, and no other response of the port comes between them. A write burst has all its W beats accepted (WLAST is not checked) and is
-then answered with one B of SLVERR. A burst takes a tracker like any other
-request (a read burst frees it at the handshake of its last beat), follows the
-same-ID order of its port, touches no memory and files no fault record.
+the last beat, and no other response of the port comes between them. A write
+burst has all its W beats accepted (WLAST is not checked) and is then answered
+with one B of SLVERR. A burst takes a tracker like any other request (a read
+burst frees it at the handshake of its last beat), follows the same-ID order of
+its port, touches no memory and files no fault record.
 
 Response order
 ~~~~~~~~~~~~~~
@@ -377,12 +378,11 @@ Where requests meet
    * - Commands from two pages at once
      - Each page has separate command registers, and both commands run at the
        same time. The key store checks KEY_LOAD, SLOT_BIND and SLOT_RELEASE one
-       per cycle in the order they are handed over (round robin over the pages
-       that write CMD in the same cycle), and the later command sees the slot
-       table as the earlier one left it. A key load or release waits only for
-       the drain of its own slot, so commands on different slots do not delay
-       each other. FAULT_POP and PORT_WEIGHT do not wait for key store
-       commands.
+       per cycle in the order of their CMD writes, and the later command sees
+       the slot table as the earlier one left it. A key load or release waits
+       only for the drain of its own slot, so commands on different slots do
+       not delay each other. FAULT_POP and PORT_WEIGHT do not wait for key
+       store commands.
    * - ``key_load`` or ``slot_release`` of a slot with a key load or release in
        progress, from any page
      - BUSY, and the running command continues.
@@ -468,13 +468,14 @@ Registers
 
 All pages have the same layout of 32-bit registers, and page 0, the host page,
 also holds the block-wide registers at offsets 0x800 and above. A register's
-address is ``page << 12 | offset``, and ``paddr[1:0]`` are ignored. Accesses complete with PREADY high in the
-access phase, except while the block is in reset or zeroization. An access to an
-unmapped offset completes with PSLVERR, reads as zero and is ignored on write.
-Writes to read-only registers are ignored. Write-only registers read as zero.
-The host-only registers read as zero from pages 1 to 7 and ignore writes there,
-without PSLVERR. The names below are those of ``rtl/smie_regs_pkg.sv``, and
-``sw/smie_regs.h`` gives the same names with the prefix ``SMIE_``.
+address is ``page << 12 | offset``, and ``paddr[1:0]`` are ignored. Accesses
+complete with PREADY high in the access phase, except while the block is in
+reset or zeroization. An access to an unmapped offset completes with PSLVERR,
+reads as zero and is ignored on write. Writes to read-only registers are
+ignored. Write-only registers read as zero. The host-only registers read as zero
+from pages 1 to 7 and ignore writes there, without PSLVERR. The names below are
+those of ``rtl/smie_regs_pkg.sv``, and ``sw/smie_regs.h`` gives the same names
+with the prefix ``SMIE_``.
 
 Registers of every page
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1010,7 +1011,7 @@ Errors
    * - Generation mismatch at the tag compare (unreachable)
      - As a tag mismatch, poison 1
      - As a tag mismatch
-     - READ or PWRITE
+     - READ, PWRITE or SCRUB
    * - Slot unbound, without a key, or being released at grant, or the request
        merged while its slot was being released
      - SLVERR. A read returns one beat of zero data with poison 0
