@@ -56,10 +56,10 @@ The model contains:
   line the merge number of its last writer and the slot and generation of its tag.
 * Per-ID upstream answers, taken by the master in any order the ingress allows.
 * The key load (hold, wait for a key use count of zero, new generation) and the slot release (close,
-  wait for the key users, zeroize, wait until the release query reports no live entry, free). The
-  query counts every unmarked entry of the slot and the maintenance register of ``smie_maint``. A
-  read stops using its key at its upstream R handshake, a write at its MAC tag, a partial write at
-  its merged tag or at its failed verify, and a raw read at its MAC output.
+  wait for the key users, zeroize, wait until the release query reports no live entry, free). The query
+  counts every unmarked entry of the slot, the maintenance register of ``smie_maint`` and the search's
+  own request register. A read stops using its key at its upstream R handshake, a write at its MAC tag,
+  a partial write at its merged tag or at its failed verify, and a raw read at its MAC output.
 * Correction jobs on slot 0, one per domain as in ``smie_search_jobs``: raw read, search (fixed or
   none, chosen freely), write-back, the stale watch and the flags of operations in flight. The search
   loads one request at a time into its own request register, which feeds the maintenance register,
@@ -209,11 +209,12 @@ Jobs (message model)            A raw read or write-back is granted with a key o
 Decisions
 ---------
 
-The models fix the following points, which the plan leaves open.
+The models fix the following points, which the requirements leave open.
 
 * A read stops using its key at its upstream R handshake, so the key load and the release wait for it.
-  This is deadlock-free only because of the same-ID grant rule: a granted read can wait only for older
-  same-ID reads, and those are granted already. The rule therefore serves progress as well as latency.
+  This is deadlock-free only because of the same-ID grant rule, under which a granted read can wait only
+  for older same-ID reads, and those are granted already. The rule therefore serves progress as well as
+  latency.
 * The key store reads the key-use count no earlier than the second cycle in which hold (or closing)
   is high. The count is raised by the registered pick, so a pick made in the last cycle before the
   arbiter sees hold reaches the count one cycle after hold is seen.
@@ -236,11 +237,12 @@ The models fix the following points, which the plan leaves open.
   be in the op table after its slot was released and bound to another domain (merged with the refuse
   mark and parked behind a same-line operation of another slot), and a mark kept per slot would then
   refuse the new owner's write-back (case M8).
-* A release must also wait for a raw read or write-back that the search has issued and that is still
-  in the search's own request register. The release query counts the maintenance register of
-  ``smie_maint`` but not that register, so such an operation can merge without the refuse mark after
-  the rebind. A write-back is still refused, by its own job's stale mark, but a raw read is granted
-  under the new owner's binding and key (case M7).
+* A release must also wait for a raw read or write-back that the search has issued and that is still in
+  the search's own request register. A release query that counted only the maintenance register of
+  ``smie_maint`` would let such an operation merge without the refuse mark after the rebind. A
+  write-back would still be refused, by its own job's stale mark, but a raw read would be granted under
+  the new owner's binding and key (case M7). The query of the RTL therefore counts the request register
+  of every client of ``smie_maint`` (``maint_optable_slot_pending``).
 * An ID successor of the same list is released at its predecessor's append, because FIFO order in the
   list then keeps the ID order, and one of another list at its predecessor's pick. Merge stage 1 must
   look at the predecessor's state as well as at the events of its cycle, because a ready predecessor
@@ -262,8 +264,7 @@ meet in the same cycle are ordered by the merge before they reach the models. Th
 two entries and three arrivals, and its scenario 2 leaves out partial writes, because larger sizes run
 past five minutes.
 
-The message model leaves out the following, each to keep its runs within five minutes on a shared
-machine.
+The message model leaves out the following, each to keep its runs within the five-minute limit.
 
 * Timing. The wake stages, the arbiter stages and the grant stages are steps that can be delayed
   without bound, so a refusal can wait longer than it would in hardware. Every order the hardware
@@ -294,11 +295,10 @@ Results
 
 rumur 2025.02.02. The rows with the defaults were measured with ``make model`` and the others with
 ``model/run_models.sh`` and the constants shown, all with two threads and ``cc -O2 -mcx16``, at a
-lowered priority on a machine shared with a full-design synthesis and loaded to about one and a half
-times its core count, so the times are long for their state counts. The times are those of the
-verifier and include the liveness check. A run that stops at a safety error reports the states
-explored until then, and with more than one thread that number changes from run to run. A liveness
-violation is reported only after the full search.
+lowered priority on a machine loaded by other builds to about one and a half times its core count, so
+the times are long for their state counts. The times are those of the verifier and include the liveness
+check. A run that stops at a safety error reports the states explored until then, and with more than one
+thread that number changes from run to run. A liveness violation is reported only after the full search.
 
 .. list-table::
    :header-rows: 1
