@@ -132,7 +132,7 @@ the model. The tests marked so also run on the minimal build.
 
 ``top_model_m1`` to ``top_model_m8``, ``top_model_m10`` and ``top_model_p1`` to
 ``top_model_p6`` are the directed tests of the model counterexamples of the
-same names in ``doc/ordering.rst``. Cases M9, P7 and P8 are covered by
+same names in ``doc/ordering.rst``. Cases M9, P7 and P8 are tested by
 ``top_model_p5`` and the op table unit tests ``p7_consecutive`` and
 ``p8_same_id_burst``.
 
@@ -510,14 +510,12 @@ each fits in one turn.
 the first read of ``CORRECT_RESULT`` that no longer reads RUNNING, with the
 result polled without pause and a memory latency of 120 cycles. It prints
 ``top_search_w2_time: <cycles> cycles, target 135000`` and fails above the
-target. ``top_search_w1_time`` prints the same figure for limit 1. A job of limit
-3 (22,370,049 candidates) is too long for CI. ``make search-w3-top`` runs
+target. ``top_search_w1_time`` prints the same figure for limit 1. A job of
+limit 3 (22,370,049 candidates) is too long for CI. ``make search-w3-top`` runs
 ``top_search_w3_time``, one full fix of three data flips in three blocks, and
-prints its cycle count. It was run to its end once, on commit ce7467e, before
-the job epochs and the release changes of the correction search, and took about
-130 processor minutes. It has not been run on the current RTL. Within CI, jobs
-of limit 3 are only started and then ended by a release of their slot or by
-reset.
+prints its cycle count. On the current RTL it passes with 22,372,074 cycles from
+the CMD write to the result, in about two processor hours. Within CI, jobs of
+limit 3 are only started and then ended by a release of their slot or by reset.
 
 Initializer and scrubber
 ------------------------
@@ -553,7 +551,8 @@ domains are then popped and compared with the model.
        BAD_ARG for a range one line past the top, for 2^32 - 1 lines near the
        top, for zero lines and for a slot without a key, NOT_OWNER for another
        domain's page (also with zero lines or a range past the top), the host
-       page and an unbound slot, none of which writes memory. Default and minimal builds
+       page and an unbound slot, none of which writes memory. Default and
+       minimal builds
    * - ``top_init_race``
      - Reads and full writes on four ports aimed at the lines the initializer
        is about to reach, on a 128-line range (see below)
@@ -663,7 +662,7 @@ free, so ``top_init_race`` does not predict the data of a read of the range
 while the job runs. For each line it afterwards looks for a place of the init
 line among the line's requests, in arrival order, that explains every read's
 data, the number of upstream writes that reached the memory before the zero
-line, and the final contents. The place is bounded by the arrivals: a request
+line, and the final contents. The place is bounded by the arrivals. A request
 arriving before the CMD write is ahead of the init line, and one arriving in or
 after the cycle of the init line's downstream AW is behind it. A line without
 such a place fails the test. The test prints how many requests arrived inside
@@ -703,9 +702,9 @@ last two only in the default build:
 * a scrub region of 16 lines of the slot at an interval of 8 cycles,
 * a ``correct`` of limit 1 of one line of the slot with a flipped data bit.
 
-At each point every port offers 160 reads and 64 full writes to other lines
-with a memory latency of 10 cycles, which keeps a backlog of arrivals at the op
-table so that each maintenance request of the slot waits there. The host writes
+At each point every port offers 160 reads and 64 full writes to other lines with
+a memory latency of 10 cycles, which keeps a backlog of arrivals at the op table
+so that each maintenance request of the slot waits there. The host writes
 ``slot_release`` at 60 to 240 cycles after the backlog starts, in steps of 20,
 then ``slot_bind`` of the slot to domain 2 and domain 2 its ``key_load``, each
 staged beforehand so that it takes one CMD write. Once everything has drained,
@@ -713,8 +712,8 @@ no line of the job may have been written or read after the cycle in which the
 release was seen complete, no line may hold a zero line tagged under the new
 key, ``init_range`` must have ended with NOT_BOUND or OK, the correction job
 must read STALE, and the page of domain 2 must hold no record and, in the
-default build, read IDLE in ``CORRECT_RESULT``. Every line of the job is then read on the slot under the
-new key, and no read may return OKAY.
+default build, read IDLE in ``CORRECT_RESULT``. Every line of the job is then
+read on the slot under the new key, and no read may return OKAY.
 
 Initializer rate
 ~~~~~~~~~~~~~~~~
@@ -727,17 +726,17 @@ wrong answer or a job that does not complete.
 Soak and corner tests
 ---------------------
 
-``top_soak`` runs everything the block does at once for about 27,000 cycles.
-Four feeders keep six requests waiting at each port: reads, full and partial
-writes (some with no strobe or a single one) and bursts, on eight slots whose
-pools of 16 to 24 lines make same-line requests common, with random IDs, AxSIZE,
-AxBURST and low address bits. A host process releases and rebinds slots to new
-domains, changes slot caps, port weights, the scrub interval, the masters'
-RREADY and BREADY rates and the memory's latency, jitter and ready rates. One
-process per domain page loads keys, starts init ranges, sets scrub regions,
-starts ``correct`` jobs and pops fault records. Every answer, record and command
-status is checked against the reference model, and the memory contents at the
-end.
+``top_soak`` runs everything the block does at once for about 27,000 cycles, on
+the default and the minimal build. Four feeders keep six requests waiting at
+each port: reads, full and partial writes (some with no strobe or a single one)
+and bursts, on eight slots whose pools of 16 to 24 lines make same-line requests
+common, with random IDs, AxSIZE, AxBURST and low address bits. A host process
+releases and rebinds slots to new domains, changes slot caps, port weights, the
+scrub interval, the masters' RREADY and BREADY rates and the memory's latency,
+jitter and ready rates. One process per domain page loads keys, starts init
+ranges, sets scrub regions, starts ``correct`` jobs and pops fault records.
+Every answer, record and command status is checked against the reference model,
+and the memory contents at the end.
 
 Faults are placed so that the model can predict them exactly:
 
@@ -764,12 +763,12 @@ way once the slot has drained.
 ``top_soak_reset`` runs the same traffic and asserts reset three times at random
 points. Every write, init line and write-back then keeps each of its possible
 outcomes, so that the line checks after each reset accept any state a reset can
-leave. A read of every port offered in zeroization must be taken in the first
-ready cycle and refused. The slots are then bound again with their keys, and the
-last run ends with the full checks. Both tests also check at every cycle that no
-two downstream transfers in flight share an ID or a line, that
-``m_axi_bready`` stays high, that no W beat is accepted before its AW and that
-no port is ready in reset.
+leave. It also runs on both builds. A read of every port offered in zeroization
+must be taken in the first ready cycle and refused. The slots are then bound
+again with their keys, and the last run ends with the full checks. Both tests
+also check at every cycle that no two downstream transfers in flight share an ID
+or a line, that ``m_axi_bready`` stays high, that no W beat is accepted before
+its AW and that no port is ready in reset.
 
 .. list-table::
    :header-rows: 1
@@ -784,13 +783,14 @@ no port is ready in reset.
        SLVERR and write nothing. A BRESP error on a merged line. Partial writes
        with no strobe write an intact line back unchanged and refuse a damaged
        one. The records, DN_READ with the exact syndrome, DN_WRITE and PWRITE,
-       are compared one by one
+       are compared one by one. Default and minimal builds
    * - ``top_burst_wire``
      - Read bursts between single reads of the same and other IDs on four
        ports with RREADY at 60%. The beats of each burst follow one another
        with nothing else of the port between them, with SLVERR, zero data,
        RUSER 0 and RLAST on the last. Requests with any AxSIZE, AxBURST and low
-       address bits, and the first and last line of the address space
+       address bits, and the first and last line of the address space.
+       Default and minimal builds
    * - ``top_wlast_free``
      - ``top_burst_wire`` with WLAST driven on no beat or the wrong beat of
        bursts and single writes, which the engine must ignore
@@ -1182,11 +1182,11 @@ The ready lists and wake stages are proved at reduced sizes through the
 ``smie_optable_wake``, whose defaults are the full sizes. The op table as a
 whole is proved at the sizes set by the defines in its sby file (see the sizes
 in ``doc/design.rst``). At 8 entries the induction step ran for more than ten
-minutes without an answer, so the proof is sized at 4. Its harness keeps a record of every operation from the
-cycle its arrival is taken: its fields, the live operations merged before it,
-its list and place in the list, and whether it has been answered. An operation
-is live until its completion input, or until its refusal output. The inputs
-follow the rules of the units around the op table:
+minutes without an answer, so the proof is sized at 4. Its harness keeps a
+record of every operation from the cycle its arrival is taken: its fields, the
+live operations merged before it, its list and place in the list, and whether it
+has been answered. An operation is live until its completion input, or until its
+refusal output. The inputs follow the rules of the units around the op table:
 
 * A port sends OP_READ, OP_WRITE and OP_PWRITE, the maintenance source the
   other kinds, each with its own source number.
@@ -1218,7 +1218,7 @@ answered under (d), and a granted one is answered two cycles after its pick
 and completes when its completion comes.
 
 All nine proofs pass with SymbiYosys 0.68 and Yosys 0.69. ``make formal
-JOBS=2`` took about four minutes on a heavily loaded shared machine, with
+JOBS=2`` took about four minutes on a heavily loaded machine, with
 ``smie_optable`` the longest proof at 150 seconds and ``smie_arb_group`` next at
 43 seconds. Each sby file stops its proof after 300 seconds, ``smie_optable``
 after 540.
@@ -1256,8 +1256,8 @@ them as follows:
 The target fails when lines or branches are below 90% in total, when a run of
 ``make test`` left no coverage data, when a line of the merged data cannot be
 read, when a waiver no longer applies, or when a cover point below is missing
-from the data or never hit. A failing test fails ``make test``. It prints every file's figures, the
-counters still missed and one summary line per measure.
+from the data or never hit. A failing test fails ``make test``. It prints every
+file's figures, the counters still missed and one summary line per measure.
 
 ``dv/coverage_waivers.txt`` lists each excluded range with the text its first
 line must hold, the kinds of counter it excludes where not all of them, and
@@ -1286,20 +1286,20 @@ translation of the registers are written that way.
      - Every one hit
 
 The counters change no result of a top-level test or of the unit testbenches
-other than the search. Verilator draws the random initial value of each
-variable from a hash of its name, so the values do not depend on what else a
-build holds, and the testbenches carry no counters. This was compared when the
-suite had 97 top-level runs, and has not been repeated on the 114 runs of the
-current suite. The logs of those 97 runs and of the crypto, key store, ingress,
-op table and write path testbenches were the same with and without counters,
-figures included. The search testbench draws its random numbers in another
-order when the model has counters: its weight-2 job took 132,043 cycles instead
-of 132,045, with the same 544 checks passing (the suite has 608 checks now).
-Its test model is therefore built without counters, and ``make coverage``
-builds a second search model with them and runs the search suite once more.
+other than the search. Verilator draws the random initial value of each variable
+from a hash of its name, so the values do not depend on what else a build holds,
+and the testbenches carry no counters. This was compared when the suite had 97
+top-level runs, and has not been repeated on the 115 runs of the current suite.
+The logs of those 97 runs and of the crypto, key store, ingress, op table and
+write path testbenches were the same with and without counters, figures
+included. The search testbench draws its random numbers in another order when
+the model has counters, and its weight-2 job took 132,043 cycles instead of
+132,045, with the same 544 checks passing (the suite has 608 checks now). Its
+test model is therefore built without counters, and ``make coverage`` builds a
+second search model with them and runs the search suite once more.
 
 The counters make the top-level model about 1.6 times slower, which the shared
-build more than repays. Measured in ``make test`` on three cores of a shared
+build more than repays. Measured in ``make test`` on three cores of a loaded
 machine, at 97 top-level runs, building every model with counters took 2,400
 processor seconds and the runs 890, of which the top-level runs took 757 (461
 without counters).
@@ -1518,13 +1518,13 @@ the rows, every named test runs once on the models of ``make test``, and a row
 whose test fails there fails with it.
 
 A row costs one partial rebuild of its model and one short test. In the
-discovery runs on three shared cores a top-level row took about 75 processor
-seconds, an op table row 30 to 60, a search row 20 (180 where the fault
-changes most of the generated files), a key store row 70 to 210 and a crypto,
-ingress or write path row 10 to 70. The two waived rows run the op table suite
-on both seeds and rebuild most of its model, 400 to 600 seconds each. The
-whole target comes to about 60 processor minutes, against 180 when every row
-ran its whole suite.
+discovery runs on three cores of a loaded machine a top-level row took about 75
+processor seconds, an op table row 30 to 60, a search row 20 (180 where the
+fault changes most of the generated files), a key store row 70 to 210 and a
+crypto, ingress or write path row 10 to 70. The two waived rows run the op table
+suite on both seeds and rebuild most of its model, 400 to 600 seconds each. The
+whole target comes to about 60 processor minutes, against 180 when every row ran
+its whole suite.
 
 Gate-level tests
 ----------------
