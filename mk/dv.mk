@@ -30,7 +30,9 @@ DV_TESTS := model_vectors:1 \
   top_search_wback_isolation:150 top_release_maint_pending:151 top_search_release_wait:152 \
   top_model_m7:145 top_model_m8:144 top_model_m10:146 \
   top_drops_saturate:150 top_fault_same_cycle:151 top_keyload_same_drain:152 top_optable_full:153 \
-  top_fault_rebind:154 top_search_fixed_wait_load:160
+  top_fault_rebind:154 top_search_fixed_wait_load:160 \
+  top_release_rebind_now:161 top_write_cap_b:162 top_search_wback_keyload:163 \
+  top_search_wback_b_held:164
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \

@@ -376,6 +376,22 @@ class smie_tests;
         smie_fault_rebind_test t = new(name);
         return t;
       end
+      "top_release_rebind_now": begin
+        smie_release_rebind_now_test t = new(name);
+        return t;
+      end
+      "top_write_cap_b": begin
+        smie_write_cap_b_test t = new(name);
+        return t;
+      end
+      "top_search_wback_keyload": begin
+        smie_search_wback_keyload_test t = new(name);
+        return t;
+      end
+      "top_search_wback_b_held": begin
+        smie_search_wback_b_held_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

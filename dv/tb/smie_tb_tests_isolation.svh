@@ -511,3 +511,126 @@ class smie_release_maint_pending_test extends smie_maint_test;
     $display("top_release_maint_pending: %0d of %0d sweep points failed", failed_points, points);
   endtask
 endclass
+
+// requests of the old owner queued at a release, with the new owner's bind and key load right
+// after it
+class smie_release_rebind_now_test extends smie_maint_test;
+  int old_owner   = 3;
+  int new_owner   = 5;
+  int slot        = 12;
+  int read_lines  = 16;
+  int write_lines = 8;
+  int delays[$]   = '{10, 40, 120, 300};
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  task command_only(int page, int opcode, string what, output longint done);
+    int status;
+    longint written;
+    run_command(page, opcode, status, written, done);
+    if (status != int'(STATUS_OK)) env.error($sformatf("%s status %0d", what, status));
+  endtask
+
+  task run_round(int round, int delay);
+    string label = $sformatf("round %0d, release %0d cycles after the requests", round, delay);
+    smie_blk_t old_k1 = random_key(), old_k2 = random_key();
+    smie_blk_t new_k1 = random_key(), new_k2 = random_key();
+    smie_line_addr_t reads[$], writes[$];
+    smie_mem_line_t old_lines[smie_line_addr_t];
+    smie_axi_item old_writes[$], new_writes[$];
+    int open_requests;
+    int late = 0;
+    longint released, bound, loaded;
+
+    // the old owner with a weight of 1 and caps of 1, so that its requests queue
+    env.bind_slot(slot, old_owner, 1, 1, 1);
+    env.load_key(slot, old_k1, old_k2);
+    for (int i = 0; i < read_lines; i++) begin
+      reads.push_back(region(slot, 64 * round + i));
+      env.preload(slot, reads[i], smie_rand512());
+    end
+    for (int i = 0; i < write_lines; i++) begin
+      writes.push_back(region(slot, 64 * round + 32 + i));
+      env.preload(slot, writes[i], smie_rand512());
+      old_lines[writes[i]] = env.model.peek(writes[i]);
+    end
+
+    // the host's bind and the new owner's key load staged, so that each takes one CMD write
+    env.apb.write(0, REG_ARG_SLOT, 32'(slot));
+    env.apb.write(0, REG_ARG_DOMAIN, 32'(new_owner));
+    env.apb.write(0, REG_ARG_WEIGHT, 32'd4);
+    env.apb.write(0, REG_ARG_MAX_RD, 32'd24);
+    env.apb.write(0, REG_ARG_MAX_WR, 32'd12);
+    for (int w = 0; w < 4; w++) begin
+      env.apb.write(new_owner, REG_KEY1_0 + 12'(4 * w), new_k1[32*w+:32]);
+      env.apb.write(new_owner, REG_KEY2_0 + 12'(4 * w), new_k2[32*w+:32]);
+    end
+    env.apb.write(new_owner, REG_ARG_SLOT, 32'(slot));
+
+    env.ddr.read_latency = 100;
+    env.ddr.write_latency = 60;
+    for (int i = 0; i < read_lines; i++) begin
+      void'(env.read(i % 2, slot, reads[i], i % 3));
+      if (i < write_lines) old_writes.push_back(env.write(2 + i % 2, slot, writes[i], i % 3));
+    end
+    env.cycles(delay);
+    open_requests = env.sb.open_for_slot(slot);
+    if (open_requests < 8)
+      env.error($sformatf("%s: %0d requests open at the release", label, open_requests));
+
+    // release, bind and key load, each as soon as the last one completes
+    env.sb.fuzz_slot(slot);
+    command_only(0, int'(CMD_SLOT_RELEASE), "slot_release", released);
+    env.model.release_slot(slot);
+    command_only(0, int'(CMD_SLOT_BIND), "slot_bind", bound);
+    env.model.bind_slot(slot, new_owner, 4, 24, 12);
+    command_only(new_owner, int'(CMD_KEY_LOAD), "key_load", loaded);
+    env.model.load_key(slot, new_k1, new_k2);
+
+    // the new owner writes the lines the old owner reads
+    for (int i = 0; i < read_lines; i++)
+      new_writes.push_back(env.write(i % 4, slot, reads[i], 8 + i % 4));
+    env.wait_idle();
+    env.sb.unfuzz_slot(slot);
+
+    // the old owner's lines are not touched after the release completed
+    foreach (env.ddr.rd_trace[i])
+      if (env.ddr.rd_trace[i].start_cycle > released)
+        foreach (reads[k]) if (env.ddr.rd_trace[i].line == reads[k]) late++;
+    foreach (env.ddr.wr_trace[i])
+      if (env.ddr.wr_trace[i].start_cycle > released)
+        foreach (writes[k]) if (env.ddr.wr_trace[i].line == writes[k]) late++;
+    if (late != 0)
+      env.error($sformatf("%s: %0d accesses of the old owner's lines after the release", label,
+                          late));
+
+    // a written line holds the old owner's data under the old owner's key, or what it held
+    foreach (writes[i]) begin
+      smie_mem_line_t seen = env.ddr.peek(writes[i]);
+      if (seen != old_lines[writes[i]] && !(seen.data == old_writes[i].data[0] &&
+                                         seen.tag == tag_under(old_k1, old_k2, writes[i], seen.data)))
+        env.error($sformatf("%s: line %0h holds %h/%h, neither its old line nor the old owner's write",
+                            label, writes[i], seen.data[63:0], seen.tag));
+      if (seen.tag == tag_under(new_k1, new_k2, writes[i], seen.data))
+        env.error($sformatf("%s: line %0h is tagged under the new owner's key", label, writes[i]));
+    end
+    foreach (new_writes[i]) expect_okay(new_writes[i], $sformatf("%s: new owner's write %0d", label, i));
+
+    // the new owner reads its own lines back
+    for (int i = 0; i < read_lines; i++) void'(env.read(i % 4, slot, reads[i], 12 + i % 4));
+    finish();
+    $display("top_release_rebind_now: %s: %0d requests open, bind done +%0d and key load +%0d cycles after the release, %0d refusals so far",
+             label, open_requests, bound - released, loaded - released, env.sb.refusals);
+    env.release_slot(slot, 0);
+    env.sb.unfuzz_slot(slot);
+  endtask
+
+  task run();
+    env.ddr.trace = 1'b1;
+    foreach (delays[i]) run_round(i, delays[i]);
+    if (env.sb.refusals == 0) env.error("no queued request of the released slot was refused");
+  endtask
+endclass

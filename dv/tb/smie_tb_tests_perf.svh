@@ -796,3 +796,42 @@ class smie_fairness_test extends smie_order_test;
     finish();
   endtask
 endclass
+
+// a write leaves its slot's cap at its upstream B, whatever the memory does with it
+class smie_write_cap_b_test extends smie_order_test;
+  int slot   = 3;
+  int max_wr = 12;
+  int count  = 40;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    smie_axi_item writes[$];
+    longint start;
+    int answered;
+    env.setup_slot(slot, 1, 4, 24, max_wr);
+    env.ddr.write_latency = 40;
+
+    // full writes of one port and slot, with every downstream B held
+    env.ddr.hold_writes = 1'b1;
+    for (int i = 0; i < count; i++) writes.push_back(env.write(0, slot, region(slot, i), i % 16));
+    start = env.ctl.cycle;
+    do begin
+      env.cycles(1);
+      answered = 0;
+      foreach (writes[i]) if (writes[i].resp_done) answered++;
+    end while (answered < count && env.ctl.cycle - start < 5000);
+    $display("top_write_cap_b: %0d of %0d writes answered in %0d cycles under a cap of %0d, %0d downstream B given",
+             answered, count, env.ctl.cycle - start, max_wr, env.ddr.writes_done);
+    if (answered < count)
+      env.error($sformatf("%0d of %0d writes answered while the memory holds every B, cap %0d",
+                          answered, count, max_wr));
+    if (env.ddr.writes_done != 0) env.error("a downstream B was given while held");
+    foreach (writes[i])
+      if (writes[i].resp_done) expect_okay(writes[i], $sformatf("write %0d", i));
+    env.ddr.hold_writes = 1'b0;
+    finish();
+  endtask
+endclass

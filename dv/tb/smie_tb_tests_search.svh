@@ -1220,3 +1220,159 @@ class smie_search_fixed_wait_test extends smie_search_test;
     read_back(fixed);
   endtask
 endclass
+
+// a key load of the job's slot swept over the cycles around the pick of its write-back
+class smie_search_wback_keyload_test extends smie_search_test;
+  int page     = 3;
+  int slot     = 18;
+  int flip_bit = 200;
+  int lead     = 100;
+  int lag      = 10;
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 800000;
+  endfunction
+
+  function longint first_write(smie_line_addr_t line, longint from);
+    foreach (env.ddr.wr_trace[i])
+      if (env.ddr.wr_trace[i].line == line && env.ddr.wr_trace[i].start_cycle >= from)
+        return env.ddr.wr_trace[i].start_cycle;
+    return -1;
+  endfunction
+
+  task run_search();
+    smie_blk_t k1 = random_key();
+    smie_blk_t k2 = random_key();
+    smie_line_addr_t x;
+    longint aw_offset;
+    longint last_stale = -1;
+    longint first_fixed = -1;
+    int fixed_count = 0;
+    int stale_count = 0;
+    int index = 0;
+    void'($value$plusargs("OFFSET_LEAD=%d", lead));
+    void'($value$plusargs("OFFSET_LAG=%d", lag));
+    env.ddr.trace = 1'b1;
+    env.bind_slot(slot, page);
+    env.load_key(slot, k1, k2);
+
+    // the write-back of an undisturbed job, in cycles after its CMD
+    x = damaged(slot, index++, '{flip_bit}, '{});
+    start_job(page, slot, x, 1, '{flip_bit});
+    wait_job(page);
+    check_job(page, "undisturbed job");
+    aw_offset = first_write(x, job_start[page]) - job_start[page];
+    $display("top_search_wback_keyload: write-back AW %0d cycles after the CMD", aw_offset);
+
+    for (longint offset = aw_offset - longint'(lead); offset <= aw_offset + longint'(lag);
+         offset++) begin
+      smie_blk_t n1 = random_key();
+      smie_blk_t n2 = random_key();
+      smie_search_expect e;
+      smie_mem_line_t seen;
+      bit [31:0] value;
+      bit [31:0] flips[3];
+      longint written, start;
+      string label;
+
+      // the keys staged, so that the load starts with its CMD write
+      for (int w = 0; w < 4; w++) begin
+        env.apb.write(page, REG_KEY1_0 + 12'(4 * w), n1[32*w+:32]);
+        env.apb.write(page, REG_KEY2_0 + 12'(4 * w), n2[32*w+:32]);
+      end
+      x = damaged(slot, index++, '{flip_bit}, '{});
+      start_job(page, slot, x, 1, '{flip_bit});
+      e = expected[page];
+      wait_cycle(job_start[page] + offset - 2);
+      env.apb.write(page, REG_CMD, 32'(CMD_KEY_LOAD));
+      written = env.apb.done_cycle;
+      label = $sformatf("key load CMD %0d cycles after the correct CMD", written - job_start[page]);
+      start = env.ctl.cycle;
+      do env.apb.read(page, REG_CMD_STATUS, value);
+      while ((value & CMD_STATUS_BUSY_MASK) != 0 && env.ctl.cycle - start < 5000);
+      if (value != 32'(STATUS_OK)) env.error($sformatf("%s: CMD_STATUS %h", label, value));
+      else env.model.load_key(slot, n1, n2);
+      wait_job(page);
+      read_page(page, value, flips);
+
+      // FIXED only with the line written under the keys before the load, STALE only without
+      if (value == e.result_word() && e.code == int'(CORRECT_FIXED)) begin
+        fixed_count++;
+        if (first_fixed < 0) first_fixed = written - job_start[page];
+        for (int k = 0; k < 3; k++)
+          if (flips[k] != e.flip_word(k))
+            env.error($sformatf("%s: CORRECT_FLIP_%0d %h, expected %h", label, k, flips[k],
+                                e.flip_word(k)));
+        start = env.ctl.cycle;
+        while (dn_lands(x) == lands_before[page] && env.ctl.cycle - start < 3000) env.cycles(1);
+        env.cycles(100);
+        seen = env.ddr.peek(x);
+        if (dn_lands(x) != lands_before[page] + 1)
+          env.error($sformatf("%s: FIXED with %0d writes of the line", label,
+                              dn_lands(x) - lands_before[page]));
+        else if (seen.data != (e.raw.data ^ e.mask()) ||
+                 seen.tag != tag_under(k1, k2, x, e.raw.data ^ e.mask()))
+          env.error($sformatf("%s: FIXED, line holds %h/%h, expected the corrected line under the old key",
+                              label, seen.data[63:0], seen.tag));
+        env.model.mem[x] = seen;
+      end else if (value == 32'(CORRECT_STALE)) begin
+        stale_count++;
+        last_stale = written - job_start[page];
+        if (any_set(flips)) env.error($sformatf("%s: flips set with STALE", label));
+        env.cycles(200);
+        if (dn_lands(x) != lands_before[page])
+          env.error($sformatf("%s: STALE, but the line was written", label));
+      end else begin
+        env.error($sformatf("%s: CORRECT_RESULT %h, expected STALE or %h", label, value,
+                            e.result_word()));
+      end
+      k1 = n1;
+      k2 = n2;
+    end
+    $display("top_search_wback_keyload: %0d STALE, %0d FIXED, last STALE at +%0d, first FIXED at +%0d",
+             stale_count, fixed_count, last_stale, first_fixed);
+    if (stale_count == 0 || fixed_count == 0)
+      env.error("the sweep did not cross the pick of the write-back");
+    finish();
+  endtask
+endclass
+
+// write-backs of one domain's jobs on one slot while the earlier ones wait for their downstream B
+class smie_search_wback_b_held_test extends smie_search_test;
+  int page = 4;
+  int slot = 19;
+  int jobs = 3;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run_search();
+    smie_line_addr_t lines[$];
+    longint far_cycle = longint'(1) << 40;
+    env.setup_slot(slot, page);
+    for (int j = 0; j < jobs; j++) begin
+      int flip_bit = 40 + 90 * j;
+      string label = $sformatf("job %0d, %0d write-backs waiting for B", j, j);
+      smie_line_addr_t x = damaged(slot, j, '{flip_bit}, '{});
+      if (env.ctl.optable_live != j)
+        env.error($sformatf("%s: %0d op table entries live", label, env.ctl.optable_live));
+      lines.push_back(x);
+      start_job(page, slot, x, 1, '{flip_bit});
+
+      // the memory holds the B of the line from after the raw read on, which also holds any R
+      wait_raw_data(page, label);
+      env.ddr.hold_until[x] = far_cycle;
+      wait_job(page);
+      check_job(page, label);
+    end
+    foreach (lines[j])
+      if (written(lines[j], 0) >= 0) env.error($sformatf("B of write-back %0d given while held", j));
+    if (env.ctl.optable_live != jobs)
+      env.error($sformatf("%0d op table entries live with %0d write-backs held", env.ctl.optable_live,
+                          jobs));
+    foreach (lines[j]) env.ddr.hold_until[lines[j]] = env.ctl.cycle;
+    read_back(lines);
+  endtask
+endclass
