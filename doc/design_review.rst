@@ -37,7 +37,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        its jobs, answers a key load of the slot with BUSY while it runs,
        zeroizes the key after the last key use, and frees the slot only when
        none of its operations remains
-     - ``top_release_rebind``
+     - ``top_release_rebind``, ``top_release_rebind_now``, ``top_cmd_busy``,
+       ``top_search_stale_release``
    * - 3
      - A master sends AW for line X, then AR for line Y on the same slot, and
        sends W only after the read returns. The write without data heads the
@@ -62,14 +63,15 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Major
      - The limit of 64 writes counts from AW to B. The grant reserves only an
        entry of the 64-line write queue
-     - ``top_throughput``, ``top_fairness``
+     - ``top_throughput``, ``top_fairness`` (fails, listed in
+       ``dv/known_issues.txt``)
    * - 6
      - Slot caps held to downstream completion limit a slot with ``max_wr=12`` to
        about 0.077 writes per cycle, and four ports of one slot each to about
        0.62 lines per cycle
      - Major
      - Caps count from grant to the upstream answer
-     - ``top_throughput``
+     - ``top_write_cap_b``
    * - 7
      - Port 1 reads with one ID on slot 8 (weight 1) and slot 9 (weight 7). The
        slot-9 read is granted first and its verified line waits about 36 cycles
@@ -108,7 +110,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Any head is eligible while the meter holds a token, and the full cost is
        subtracted at the pick, so the meter may reach -1
      - ``top_pwrite_progress``, op table unit test ``pwrite_meter``,
-       ``top_fairness``
+       ``top_fairness`` (fails, listed in ``dv/known_issues.txt``)
    * - 12
      - A master keeps sending requests on a slot being released. Each new
        operation of the slot counts as live, and the release does not complete
@@ -140,7 +142,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        sources backlogged, which the maintenance weight makes 2/6
      - Major
      - Example given for both cases, 3,000 and 3,600 in a window
-     - ``top_fairness``
+     - ``top_fairness`` (fails, listed in ``dv/known_issues.txt``), op table
+       unit test ``drr_shares`` with the maintenance source backlogged
    * - 16
      - A same-ID chain of one list behind a hazard passed w0, w1 and w2 for each
        entry, one entry per three cycles, and grew while arrivals came faster
@@ -161,7 +164,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
      - Major
      - The search takes FIXED or STALE only from the grant or refusal output of
        its write-back
-     - ``top_search_stale`` (correction search)
+     - ``top_search_wback_keyload``
    * - 19
      - A stale write-back of a usable slot was dropped at a2 as a refusal whose
        slot had become usable, and the job hung
@@ -238,7 +241,7 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        which granted write-backs are limited only by the write path and a full
        table makes arrivals wait, and the search's limit of 17 counts raw reads
        and ungranted write-backs only
-     - ``search_ops_max_a``, ``top_init_rate``
+     - ``search_ops_max_a``, ``top_init_rate``, ``top_search_wback_b_held``
    * - 27
      - A job's write-back is granted and its B is held, and the next job of the
        domain on the same slot merges its write-back while the first is still
@@ -246,7 +249,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        traffic
      - Minor
      - The rule and its assertion count only ungranted write-backs
-     - ``a_wback_one_per_slot`` in every top-level test with correction jobs
+     - ``top_search_wback_b_held``, and ``a_wback_one_per_slot`` in every
+       top-level test with correction jobs
    * - 28
      - The correction search text said that a raw read waits for nothing of the
        previous job, which contradicts the same-line order behind the previous
@@ -258,7 +262,8 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        by later reads and key writes. Same-line order is left to the ordering
        rules
      - ``top_search_release_wait`` for the raw read that waits for no earlier
-       job. No test checks the bound of the wait after FIXED
+       job, ``top_search_fixed_wait_load`` for the bound of the wait after
+       FIXED
    * - 29
      - After the release began to wait for maintenance operations, the
        ``slot_release`` row of the ordering cases, the progress table and the

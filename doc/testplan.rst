@@ -97,6 +97,15 @@ the model. The tests marked so also run on the minimal build.
        requests are open, then a bind to another domain with a new key. The
        old lines fail under the new key, and a line written by the new owner
        reads OKAY
+   * - ``top_release_rebind_now``
+     - Four rounds in which a slot of domain 3 with a weight of 1 and caps of 1
+       holds 16 reads and 8 writes, is released 10, 40, 120 or 300 cycles after
+       they were issued, and is then bound to domain 5 and loaded, each command
+       a single CMD write issued as soon as the one before completes. Domain 5
+       at once writes the lines that domain 3 reads. Every request of domain 3
+       is refused or performed under its own key, none of its lines is read or
+       written in memory after the release completed, no line is tagged under
+       domain 5's key, and at least one request is refused
    * - ``top_refused_between``
      - On each of eight lines, requests of an unbound slot and a partial write
        of a slot without a key between a write and a read of a usable slot.
@@ -393,6 +402,16 @@ model.
    * - ``top_search_stale_key``
      - A ``key_load`` of the job's slot during the search gives STALE, and the
        line then fails under the new key
+   * - ``top_search_wback_keyload``
+     - A ``key_load`` of the job's slot, its keys staged, written in every cycle
+       from 100 cycles before to 10 cycles after the write-back's AW of an
+       undisturbed job of limit 1. The job may end FIXED only with its
+       corrected line written under the keys before the load, and STALE only
+       with the line left as it was, and both outcomes must occur
+   * - ``top_search_wback_b_held``
+     - Three jobs of limit 1 of one domain on one slot end FIXED in turn while
+       the memory holds the B of every earlier write-back, so that each
+       write-back joins the op table beside the granted ones of its slot
    * - ``top_search_stale_release``
      - A ``slot_release`` 500 cycles into a search of limit 3 gives STALE by
        the time the release completes. A write of the released slot is refused
@@ -800,6 +819,10 @@ no port is ready in reset.
        grants nothing until every earlier read is answered. Writes held by
        BREADY low stop at a write cap of 1, while an init range of the slot
        completes
+   * - ``top_write_cap_b``
+     - 40 full writes of one port and slot under a write cap of 12, with every
+       downstream B held. A write leaves the cap at its upstream B, so all 40
+       are answered OKAY before the memory gives any B
    * - ``top_cmd_busy``
      - ``key_load`` and ``slot_release`` during a release from the host page,
        ``slot_bind`` and ``slot_release`` during a release from the owner page,
