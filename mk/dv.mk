@@ -130,15 +130,14 @@ test-top: tb-build test-top-prepare
 	@$(MAKE) -s test-top-list | xargs -P $(JOBS) -L 1 $(DV_RUN)
 	@$(MAKE) -s test-top-report
 
-# one test of the default build, for planted faults (ONE_TEST, ONE_SEED). The testbench stops a
-# test after 50 errors or at its cycle watchdog
+# one test of the default build, for planted faults (ONE_TEST, ONE_SEED), ended at its first error
 .PHONY: test-maint-build test-maint-one test-maint-list
 test-maint-build: $(DV_BUILD)/default/smie_tb
 
 test-maint-one: $(DV_BUILD)/default/smie_tb
 	@mkdir -p $(DV_BUILD)/logs
 	@$(DV_BUILD)/default/smie_tb +TEST=$(ONE_TEST) +SEED=$(ONE_SEED) +verilator+seed+$(ONE_SEED) \
-	  +verilator+rand+reset+2 +verilator+coverage+file+/dev/null \
+	  +verilator+rand+reset+2 +stop_at_failure +verilator+coverage+file+/dev/null \
 	  | tee $(DV_BUILD)/logs/one_$(ONE_TEST)_$(ONE_SEED).log; \
 	  grep -q "^PASS $(ONE_TEST)$$" $(DV_BUILD)/logs/one_$(ONE_TEST)_$(ONE_SEED).log
 

@@ -24,6 +24,7 @@ class smie_env;
   bit                    has_scrub;
   int                    errors;
   int                    hang_limit      = 20000;
+  int                    error_limit     = 50;
   string                 test_name;
 
   function new(virtual smie_tb_ctl_if ctl_vif, virtual smie_tb_up_if up0, virtual smie_tb_up_if up1,
@@ -292,6 +293,10 @@ class smie_env;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "model_vectors";
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
+
+    // +stop_at_failure ends the test at its first error, for planted-fault runs
+    if ($test$plusargs("stop_at_failure")) error_limit = 1;
+
     test = smie_tests::create(test_name);
     if (test == null) begin
       $display("FAIL %s: no such test", test_name);
@@ -310,10 +315,12 @@ class smie_env;
           test.run();
           begin
             @(posedge ctl.clk);
-            while (ctl.cycle < limit && total_errors() < 50 && apb.errors == 0) @(posedge ctl.clk);
+            while (ctl.cycle < limit && total_errors() < error_limit && apb.errors == 0) begin
+              @(posedge ctl.clk);
+            end
             if (apb.errors != 0)
               $display("ERROR %s: stopped, the register interface hangs", test_name);
-            else if (total_errors() < 50) timed_out = 1'b1;
+            else if (total_errors() < error_limit) timed_out = 1'b1;
             else $display("ERROR %s: stopped after %0d errors", test_name, total_errors());
           end
         join_any
