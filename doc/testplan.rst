@@ -7,6 +7,9 @@ A transaction-level reference model predicts every response, fault record and
 command result, and a scoreboard compares them. Tests are chosen with
 ``+TEST=<name>`` on one Verilator build per configuration and run from random
 initial state with assertions on. ``mk/dv.mk`` lists every test with its seed.
+A test ends with a PASS or FAIL line. It is stopped at 50 errors, when the
+register interface hangs, or at its cycle watchdog, and with
+``+stop_at_failure`` at its first error.
 
 Data path tests
 ---------------
@@ -1427,10 +1430,11 @@ search that it named was rewritten for job epochs.
 puts the new text in place of the old in the copy and builds the suite's model
 there. ccache supplies the objects of every file the fault leaves unchanged,
 because the copy is compiled with the options of ``make test``. The row's test
-then runs alone on that model with its seed. A unit testbench is given
-``+stop_at_failure`` and ends at its first failing check. A top-level test ends
-at 50 errors or at its cycle watchdog. Each row gets one line with its verdict
-and processor time, and the target ends with the totals.
+then runs alone on that model with its seed and ``+stop_at_failure``, so a
+unit testbench ends at its first failing check and a top-level test at its
+first error, with its FAIL line. A failed assertion of a bound checker stops
+either at once. Each row gets one line with its verdict and processor time, and
+the target ends with the totals.
 
 .. list-table::
    :header-rows: 1
