@@ -7,6 +7,10 @@ class smie_apb_driver;
   int errors;
   longint done_cycle;
 
+  // cycles the last access waited for PREADY, and the most since a test cleared it
+  int last_wait;
+  int most_wait;
+
   // a reset ends the access in progress and every later one until the caller clears this
   bit aborted;
 
@@ -63,6 +67,8 @@ class smie_apb_driver;
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     done_cycle = ctl.cycle;
+    last_wait = waited;
+    if (waited > most_wait) most_wait = waited;
     @(posedge vif.clk);
     #1;
     idle();

@@ -13,6 +13,7 @@ class smie_ddr_op;
   smie_line_addr_t       line;
   longint                due;
   bit                    error;
+  bit            [  1:0] resp;
   longint                start_cycle;
   longint                done_cycle   = -1;
   bit            [511:0] data;
@@ -48,6 +49,11 @@ class smie_ddr_model;
   // error injection on chosen lines, one shot each
   int                            rd_error_lines  [smie_line_addr_t];
   int                            wr_error_lines  [smie_line_addr_t];
+
+  // response code of an injected error (SLVERR unless set), and an R beat without RLAST, one shot
+  bit                    [  1:0] rd_error_resp   [smie_line_addr_t];
+  bit                    [  1:0] wr_error_resp   [smie_line_addr_t];
+  bit                            rlast_low       [smie_line_addr_t];
   smie_ddr_flip                  land_flips      [smie_line_addr_t] [$];
 
   // one-shot hold of the R of a chosen read of a line, after hold_skip reads of it pass
@@ -281,7 +287,9 @@ class smie_ddr_model;
             end
         if (wr_error_lines.exists(op.line)) begin
           op.error = 1'b1;
+          op.resp  = wr_error_resp.exists(op.line) ? wr_error_resp[op.line] : 2'b10;
           wr_error_lines.delete(op.line);
+          wr_error_resp.delete(op.line);
         end else begin
           mem[op.line] = l;
         end
@@ -306,7 +314,9 @@ class smie_ddr_model;
           l = peek(r_cur.line);
           if (rd_error_lines.exists(r_cur.line)) begin
             r_cur.error = 1'b1;
+            r_cur.resp  = rd_error_resp.exists(r_cur.line) ? rd_error_resp[r_cur.line] : 2'b10;
             rd_error_lines.delete(r_cur.line);
+            rd_error_resp.delete(r_cur.line);
           end
           r_cur.data = l.data;
           r_cur.tag = l.tag;
@@ -314,8 +324,9 @@ class smie_ddr_model;
           vif.rid = r_cur.id;
           vif.rdata = l.data;
           vif.ruser = l.tag;
-          vif.rresp = r_cur.error ? 2'b10 : 2'b00;
-          vif.rlast = 1'b1;
+          vif.rresp = r_cur.error ? r_cur.resp : 2'b00;
+          vif.rlast = !rlast_low.exists(r_cur.line);
+          rlast_low.delete(r_cur.line);
         end
       end
 
@@ -327,7 +338,7 @@ class smie_ddr_model;
           writes.delete(i);
           vif.bvalid = 1'b1;
           vif.bid = b_cur.id;
-          vif.bresp = b_cur.error ? 2'b10 : 2'b00;
+          vif.bresp = b_cur.error ? b_cur.resp : 2'b00;
         end
       end
 
