@@ -30,7 +30,9 @@ DV_TESTS := model_vectors:1 \
   top_search_wback_isolation:150 top_release_maint_pending:151 top_search_release_wait:152 \
   top_model_m7:145 top_model_m8:144 top_model_m10:146 \
   top_drops_saturate:150 top_fault_same_cycle:151 top_keyload_same_drain:152 top_optable_full:153 \
-  top_fault_rebind:154 top_search_fixed_wait_load:160
+  top_fault_rebind:154 top_search_fixed_wait_load:160 \
+  top_reg_map:170 top_page_isolation:171 top_reset_state:172 top_keyload_queued:173 \
+  top_dn_resp_codes:174 top_search_stale_sources:175 top_refuse_mark:176
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
@@ -38,7 +40,9 @@ DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial
   top_maint_cmds:121 top_init_range:122 top_scrub_regs:123 top_search_unsupported:124 \
   top_soak:131 top_soak_reset:133 top_dn_exact:135 top_burst_wire:137 top_release_maint_pending:153 \
   top_drops_saturate:155 top_fault_same_cycle:156 top_keyload_same_drain:157 \
-  top_optable_full:158 top_fault_rebind:159
+  top_optable_full:158 top_fault_rebind:159 \
+  top_reg_map:180 top_page_isolation:181 top_reset_state:182 top_keyload_queued:183 \
+  top_dn_resp_codes:184 top_refuse_mark:185
 
 .PHONY: tb-build test-top
 

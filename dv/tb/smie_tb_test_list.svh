@@ -376,6 +376,34 @@ class smie_tests;
         smie_fault_rebind_test t = new(name);
         return t;
       end
+      "top_reg_map": begin
+        smie_reg_map_test t = new(name);
+        return t;
+      end
+      "top_page_isolation": begin
+        smie_page_isolation_test t = new(name);
+        return t;
+      end
+      "top_reset_state": begin
+        smie_reset_state_test t = new(name);
+        return t;
+      end
+      "top_keyload_queued": begin
+        smie_keyload_queued_test t = new(name);
+        return t;
+      end
+      "top_dn_resp_codes": begin
+        smie_dn_resp_codes_test t = new(name);
+        return t;
+      end
+      "top_refuse_mark": begin
+        smie_refuse_mark_test t = new(name);
+        return t;
+      end
+      "top_search_stale_sources": begin
+        smie_search_stale_sources_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
