@@ -104,6 +104,18 @@ the model. The tests marked so also run on the minimal build.
    * - ``top_release_busy``
      - ``slot_release`` of a slot while its master keeps issuing requests. The
        release completes, and the later requests are refused
+   * - ``top_refuse_mark``
+     - ``slot_release`` kept in progress by a read that its master holds, with
+       line x held at the memory by a write of another slot. Requests merged
+       during the release are refused with zero data and poison 0, and the
+       release completes without waiting for the read queued behind line x.
+       A read granted while the slot is free is refused, and a read, a write
+       and a read of line x that arrive while it is free wait behind line x.
+       The slot is then bound to another domain with the keys of the other
+       slot and line x let go: the read merged during the release is still
+       refused, and the three later requests run under the new binding and
+       return OKAY with the data of the line. No refused request reaches the
+       memory. Default and minimal builds
    * - ``top_pwrite_progress``
      - Port 0 offers 150 partial writes while ports 1 to 3 offer 800 reads and
        full writes each at a memory latency of 120 cycles. At least 40 partial
@@ -129,6 +141,35 @@ the model. The tests marked so also run on the minimal build.
    * - ``top_dn_error``
      - RRESP errors on three reads and BRESP errors on two writes among reads
        of another slot, with their DN_READ and DN_WRITE records
+   * - ``top_keyload_queued``
+     - ``key_load`` of a slot with a read cap of 1 while its master holds
+       RREADY low on a verified read and three more reads wait at the cap. The
+       load waits for the held read, which returns OKAY, and the three reads
+       then run under the new key and fail with SLVERR, poison and a READ
+       record. ``fault_pop`` and ``port_weight`` complete while the load
+       waits. A read behind a same-line write whose downstream B the memory
+       holds reaches the memory only after that B, and a ``key_load`` written
+       while it waits makes it fail the same way. Default and minimal builds
+   * - ``top_dn_resp_codes``
+     - SLVERR, EXOKAY and DECERR in turn as the downstream response of reads
+       of an intact line and of a line with two tag flips, of the read and of
+       the write of partial writes, of a full write, of an init line and, in
+       the builds that have them, of a scrub read and a raw read. Each is an
+       error with the answer, poison and record of the error table, and the
+       job of the raw read ends NONE. Two reads are answered with RLAST low,
+       which the engine does not check. Default and minimal builds
+   * - ``top_reset_state``
+     - Reset in mid-traffic with the registers and queues away from their
+       reset values (weights, interrupt enables, a full queue with drops, a
+       popped record, a correction result, arguments, staged keys, the scrub
+       interval and bound slots), once for 8 cycles and once as a 4 ns pulse
+       between two clock edges. ``m_axi_rready`` and ``m_axi_bready`` are low
+       while ``rst_n`` is low. An APB write and an AR and AW of every port
+       offered in zeroization complete in the first ready cycle, and the
+       requests are refused with zero data and poison 0. Every register of
+       every page then reads its reset value, every slot is free, every queue
+       is empty and ``irq`` is low, and a KEY_LOAD without staging loads zero
+       keys. Default and minimal builds
 
 ``top_model_m1`` to ``top_model_m8``, ``top_model_m10`` and ``top_model_p1`` to
 ``top_model_p6`` are the directed tests of the model counterexamples of the
@@ -437,6 +478,13 @@ model.
        AR, 3 cycles per key (two for each key load running then) and the 400
        cycles of ``raw_read_bound``. Both jobs end FIXED, and the first
        write-back holds the corrected line
+   * - ``top_search_stale_sources``
+     - An init line of the job's line granted during a search of limit 1 gives
+       STALE with no write-back, and the line then reads zero. Two domains
+       correct one line through slots with the same keys, and the write-back
+       of the first job, granted while the second searches, makes the second
+       STALE. ``correct`` during a release of its slot is BAD_ARG and leaves the
+       page's result as it was, and NOT_OWNER after the release
 
 The stale tests make the outcome certain rather than leaving it to the rule
 that a write during RUNNING may fall on either side of the write-back. The write
@@ -863,6 +911,26 @@ no port is ready in reset.
        slot is released and, when the release completes first, bound to domain
        6 with a new key. The READ and DN_WRITE records reach domain 5, and
        domain 6 holds only its own record. Default and minimal builds
+   * - ``top_reg_map``
+     - Reset values of every register of every page, and the host registers
+       reading zero from pages 1 to 7 without PSLVERR. The fields of the
+       read-write registers, each page on its own, ``paddr[1:0]`` ignored,
+       write-only registers reading zero and read-only registers ignoring
+       writes. 18 unmapped offsets on two pages answer PSLVERR, read zero and
+       change nothing. Opcodes 0 and 9 to 15 complete with BAD_ARG,
+       ``port_weight`` off the host page is NOT_OWNER and port 4 sets
+       ``MAINT_WEIGHT``. ``slot_release`` of a free slot is NOT_BOUND on the
+       host page and NOT_OWNER on page 4, where ``key_load`` of it is
+       NOT_OWNER. No access outside reset waits for PREADY. Default and
+       minimal builds
+   * - ``top_page_isolation``
+     - The argument registers of each page hold its own values. A KEY_LOAD
+       uses and clears the staging words of its own page only, which the
+       landed tags of lines written after each load show. An INIT_RANGE runs
+       on the arguments of its own page, and writes to them while it is BUSY
+       are ignored. ``irq``, ``IRQ_STATUS`` and the registers of the last
+       popped record follow each page's own queue and enable. Default and
+       minimal builds
 
 Records filed in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1289,7 +1357,7 @@ The counters change no result of a top-level test or of the unit testbenches
 other than the search. Verilator draws the random initial value of each
 variable from a hash of its name, so the values do not depend on what else a
 build holds, and the testbenches carry no counters. This was compared when the
-suite had 97 top-level runs, and has not been repeated on the 114 runs of the
+suite had 97 top-level runs, and has not been repeated on the 127 runs of the
 current suite. The logs of those 97 runs and of the crypto, key store, ingress,
 op table and write path testbenches were the same with and without counters,
 figures included. The search testbench draws its random numbers in another
