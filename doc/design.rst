@@ -416,8 +416,9 @@ The slot deficits of a source are charged the MAC cost of a normal pick when
 ``pick_q`` is valid, and all slots of the source are refilled at a pick whose
 source had no slot with a positive deficit. They reach a0 in the cycle after
 ``pick_q``, so the slot choice can lag the charge by up to three picks, which
-stays within the one quantum that a balance may carry. A positive balance is
-kept up to one quantum when a source or slot runs dry.
+stays within the one quantum that a balance may carry. A source or slot that
+has run dry loses its positive balance at the next refill and keeps any debt
+less one quantum.
 
 The meter gains one token per cycle up to a cap of 2. Any head is eligible
 while the meter holds at least one token, and the full cost is subtracted at the
