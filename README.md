@@ -77,8 +77,9 @@ one clock, targeted at 400 MHz on ASAP7.
 The register header for software is `sw/smie_regs.h`. The specification is in
 `doc/interface.rst` (ports, registers and every outcome seen at them),
 `doc/design.rst` (microarchitecture), `doc/ordering.rst` (ordering models),
-`doc/collision.rst` (false-correction bound), `doc/design_review.rst` and
-`doc/testplan.rst` (tests and how the targets are measured).
+`doc/collision.rst` (false-correction bound), `doc/design_review.rst` (design
+review findings and the tests of each) and `doc/testplan.rst` (tests and how
+the targets are measured).
 
 ## Layout
 
@@ -123,8 +124,9 @@ and `make gate-test`),
 `make search-w3` runs one full weight-3 correction at the unit level and
 `make search-w3-top` one at the top level.
 
-Verilator 5.052, slang, Yosys with `read_slang` and Python 3 are expected on the
-path, and ccache is used when present. Regenerating the vectors
+Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang` and
+`yosys-abc`, SymbiYosys with Yices and Bitwuzla, and Python 3 are expected on
+the path, and ccache is used when present. Regenerating the vectors
 (`make crypto-vectors`) needs Python's cryptography package.
 
 ## Measured results
@@ -146,9 +148,9 @@ targets are the requirements' figures.
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 53 worst over 480 jobs, 12 seeds, bound there 234 | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
-| MAC pipeline, accept to result | | 21 cycles | `make test` (`test-crypto`) |
+| MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit d0066f1, 2026-12-21 | at most 30 minutes | 22.8 minutes, 143.1 CPU minutes, beside three gate-level builds | `.ci/run` (`make ci`) |
-| `.ci/run` confined to 2 cores (`taskset -c 0,1`) on a shared machine, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
+| `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figure is a lower bound. `top_fairness` computes what each port is
 owed from the handshakes it sees, with bounds that can only raise the owed share
