@@ -276,9 +276,13 @@ per run from the flow's reports and fails on a missing report or a line it
 cannot read. Every layout runs alone with every core (`SYN_CORES` defaults to
 `nproc`).
 
-The runs below were made one at a time on commit 8509b2f, whose RTL is that of
-this tree, on 8 cores. Each is routed with every net connected, no router
-violation and no negative setup or hold slack at either corner.
+The runs below were made one at a time on 8 cores, on commit 8509b2f and, for
+`smie_regs` and `smie_keystore`, on commit 37619fa. The RTL and the flow
+configuration of every run are those of this tree. The last two ran beside
+niced test builds, which lengthened their wall times. Every run is routed with
+every net connected and no router violation. Every run but `smie_keystore` has
+no negative setup or hold slack at either corner. `smie_keystore` ends with a
+hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 
 | Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -288,6 +292,8 @@ violation and no negative setup or hold slack at either corner.
 | `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
 | `smie_rverify` | 18,415 | 8 | 4,583 | 18,256 | +329.6 / +1,196.8 | +48.3 / +8.4 | 28 | 8.6 | `make pnr SYN_PNR_UNITS=smie_rverify` |
 | `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
+| `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
+| `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The table below gives every RTL module with the run that lays it out.
@@ -297,8 +303,8 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_rverify`, `smie_dnport` (also `smie_wpath`, `tweak_rest`) | yes |
-| `smie_regs` | whole | not yet run |
-| `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | not yet run |
+| `smie_regs` | whole | yes |
+| `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | not yet run |
@@ -367,13 +373,16 @@ pass fails the run until it is removed from the list. One test is listed:
   four ports together use 0.994 MAC slots per cycle, so the loss is in how
   slots are divided among the ports. The cause in the arbiter has not been
   established, and no RTL change has been made for it.
-- Layout misses its release figure. Six whole-unit runs are routed with every
-  figure met (Layout). The whole-unit runs of `smie_regs`, `smie_keystore`,
-  `smie_wpath` and `smie_ingress` and every run of `make pnr-parts` have not
-  been started, because each layout runs alone and together they are
-  estimated at about 13 hours on 8 cores. `mac_rest` (108,816 cells) and
-  `search_jobs` (66,067 cells) stay past 50,000 cells, and the top-level glue
-  and the compare stage of `smie_search` are in no layout run.
+- Layout misses its release figure. Seven whole-unit runs are routed with every
+  figure met (Layout). `smie_keystore` is routed with no router violation and
+  positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
+  run fails. It is the first layout of that unit, and no hold margin has been
+  tried yet. The whole-unit runs of `smie_wpath` and `smie_ingress` and every
+  run of `make pnr-parts` have not been started, because each layout runs
+  alone and the two whole units here took 67 and 122 minutes beside test
+  builds. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+  50,000 cells, and the top-level glue and the compare stage of `smie_search`
+  are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
