@@ -872,15 +872,14 @@ w       Candidates     Setups        Engine cycles   CMD to result, unit
 ======  =============  ============  ==============  =======================
 1       513            2             515             724 (measured)
 2       131,329        513           131,842         132,042 (measured)
-3       22,370,049     1,788         22,371,837      See below
+3       22,370,049     1,788         22,371,837      22,372,038 (measured)
 ======  =============  ============  ==============  =======================
 
-The last column was measured in the unit testbench (``make test-search``) with a
-raw read returning about 135 cycles after the request, and includes the prologue
-(about 30 cycles), the drain of the last candidates (22 cycles) and the
-write-back's grant. The weight-3 figure of ``make search-w3``, 22,372,038
-cycles, was measured before the job epochs were added and has not been repeated
-on the current RTL. At the top level ``make search-w3-top`` measures 22,372,074
+The last column was measured in the unit testbench (``make test-search`` for
+weights 1 and 2, ``make search-w3`` for weight 3) with a raw read returning
+about 135 cycles after the request, and includes the prologue (about 30
+cycles), the drain of the last candidates (22 cycles) and the write-back's
+grant. At the top level ``make search-w3-top`` measures 22,372,074
 cycles from the CMD write of a weight-3 job to its result. There the raw read
 takes about 140 cycles, so a weight-2 job is expected to end about 132,100
 cycles after its CMD write, and ``top_search_w2_time`` in ``make test`` checks

@@ -144,7 +144,7 @@ targets are the requirements' figures.
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
-| Weight-3 search, command to result, unit level | | 22,372,038 | `make search-w3` |
+| Weight-3 search, command to result, unit level, commit 42d31b3 | | 22,372,038 (605 CPU seconds) | `make search-w3` |
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 53 worst over 480 jobs, 12 seeds, bound there 234 | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
