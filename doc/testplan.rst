@@ -229,8 +229,9 @@ the caps and weights it programmed and the correction jobs it started.
 Downstream transfers are matched to the requests of their line in arrival
 order. The raw read of a correction job can fall anywhere in the order of its
 line while the job runs, so a request next to it may own any transfer that its
-position allows. Where a quantity is not exact, the bound is chosen so that it
-can only raise what is owed or lower what is received.
+position allows. Where a quantity is not exact, the test keeps both bounds, so
+that the lowest share of a port is known to lie between a lower and an upper
+figure.
 
 .. list-table::
    :header-rows: 1
@@ -249,30 +250,49 @@ can only raise what is owed or lower what is received.
    * - Finish
      - The last handshake of the request
    * - Port possibly backlogged
-     - It has a request accepted at least seven cycles earlier and not past its
-       latest grant, with no same-line predecessor certainly unfinished and
-       fewer requests of its slot certainly granted and unanswered than the cap
+     - It has a request accepted at least seven cycles earlier, arrived and not
+       past its latest grant, with no same-line predecessor certainly
+       unfinished and fewer requests of its slot certainly granted and
+       unanswered than the cap
    * - Port certainly backlogged
      - It has a request that arrived at least seven cycles earlier and is
        before its earliest grant, whose same-line predecessors have certainly
        finished and whose same-ID predecessor has certainly been granted, and
        whose slot stays under the cap when every request possibly granted is
-       counted
+       counted. Between the earliest and latest grant of a same-ID predecessor
+       the port is also certainly backlogged when both requests meet the other
+       conditions, because one of them is then waiting
    * - Maintenance source
-     - Counted idle. The test prints an upper bound on the cycles in which a
-       raw read can have waited
+     - Counted idle for the most that a port is owed. For the least, it is
+       counted backlogged from the start of each correction job to the last
+       read of its line that no request owns for certain, and to the end of
+       the run after a FIXED result. The test prints the cycles in which a raw
+       read can have waited
    * - MAC slots received
-     - The MAC use of each normal grant that certainly falls inside the window
-       (one for a read or full write, two for a partial write)
+     - At least the MAC use of each normal grant that certainly falls inside
+       the window, and at most that of each one that possibly does (one for a
+       read or full write, two for a partial write)
 
-In each cycle in which port p may be backlogged it is owed
-w_p / (w_p + sum of w_q over the other ports q that are certainly backlogged).
-For each port the test prints its lowest window with the owed and received MAC
-slots and their ratio. For the lowest window of ports 1 to 3 it prints the same
-figures for all four ports and the MAC slots per cycle that the four ports
-received. It also prints the cycles of the run in which each port is certainly
-and possibly backlogged, which show how wide the bounds are. With seed 54 the
-lowest ratio is 0.836 (port 2, weight 2), so the test is listed in
+In each cycle in which port p may be backlogged it is owed at most
+w_p / (w_p + sum of w_q over the other ports q that are certainly backlogged),
+and in each cycle in which it is certainly backlogged it is owed at least
+w_p / (w_p + sum of w_s over the other sources s that are possibly backlogged).
+The lowest share of a port over the windows lies between the lowest ratio of
+the least received to the most owed and the lowest ratio of the most received
+to the least owed. The test passes when the lower figure of each of ports 1 to
+3 is at least 0.90, and fails as a miss when an upper figure is below 0.90.
+Otherwise it fails as undecided, because a bound that straddles the target
+does not show that it is met.
+
+For each port the test prints its lowest window with both bounds of the owed
+and received MAC slots and of their ratio, and both bounds of its lowest share.
+For the lowest window of ports 1 to 3 it prints the same figures for all four
+ports, the MAC slots per cycle that the four ports received and the sum of the
+most that the four ports are owed. That sum can exceed the 10,000 MAC slots of
+the window only because the bounds are wide, and it shows how wide they are, as
+do the cycles in which each port is certainly and possibly backlogged.
+With seed 54 (``make test-top``) the lowest share of ports 1 to 3 lies between
+0.844 and 0.996, so the test is undecided and is listed in
 ``dv/known_issues.txt``.
 
 Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that

@@ -203,6 +203,7 @@ class smie_share_meter;
   int              weights     [4];
   int              window              = 10000;
   int              ready_delay         = 7;
+  int              maint_weight        = 1;
   bit              recording;
   smie_share_op    ops         [$];
   smie_share_op    open        [4][2][int][$];
@@ -219,6 +220,8 @@ class smie_share_meter;
   int              write_delay;
   smie_share_row   owed_sum    [4];
   smie_share_row   got         [4];
+  smie_share_row   owed_least  [4];
+  smie_share_row   got_most    [4];
   int              sure_cycles [4];
   int              maybe_cycles[4];
   longint          maint_bound;
@@ -440,6 +443,7 @@ class smie_share_meter;
   endfunction
 
   function void analyse(longint from, longint to);
+    smie_share_row maint;
     smie_share_op last_of_id[int];
     smie_share_row possible[int];
     smie_share_row certain[int];
@@ -502,9 +506,27 @@ class smie_share_meter;
             sure[op.port].n[t-from] = 1;
       end
 
+      // Between the earliest and latest grant of its same-id predecessor, either the predecessor
+      // still waits or it has been granted and this request waits, so the port is backlogged when
+      // both would be ready.
+      if (op.matched && !op.refused && op.id_pred != null && op.id_pred.matched &&
+          !op.id_pred.refused) begin
+        smie_share_op pred = op.id_pred;
+        int pred_key = pred.slot * 2 + int'(pred.is_write);
+        int pred_cap = cap_of(pred);
+        lo = later(later(later(op.arrival, pred.arrival) + ready_delay,
+                         later(op.line_free, pred.line_free)),
+                   later(pred.grant_lo, pred.id_pred != null ? pred.id_pred.grant_hi : -1));
+        hi = earlier(earlier(pred.grant_hi, op.grant_lo), to);
+        for (longint t = later(lo, from); t < hi; t++)
+          if (possible[key].n[t-from] < cap && possible[pred_key].n[t-from] < pred_cap &&
+              !maint_busy(lines[op.line], t) && !maint_busy(lines[pred.line], t))
+            sure[op.port].n[t-from] = 1;
+      end
+
       // possibly waiting from intake to its latest grant, unless a line predecessor or the cap
-      // certainly holds it
-      lo = later(op.accepted + ready_delay, op.line_busy);
+      // certainly holds it, and a write not before its data is in
+      lo = later(later(op.accepted + ready_delay, op.arrival), op.line_busy);
       hi = earlier(op.grant_hi, to);
       for (longint t = later(lo, from); t < hi; t++)
         if (op.refused || certain[key].n[t-from] < cap) maybe[op.port].n[t-from] = 1;
@@ -541,6 +563,7 @@ class smie_share_meter;
     // longest the maintenance source can have waited, from each job's start to the last read
     // of its line in the job that no request owns for certain
     maint_bound = 0;
+    maint = new(span + 1);
     foreach (jobs[k]) begin
       smie_share_line line = lines.exists(jobs[k].line) ? lines[jobs[k].line] : null;
       longint raw = ended(jobs[k].stop);
@@ -551,7 +574,33 @@ class smie_share_meter;
               line.transfers[j].start_cycle <= ended(jobs[k].stop))
             raw = line.transfers[j].start_cycle;
       maint_bound += later(0, earlier(raw, to) - later(jobs[k].start, from));
+      span_add(maint, jobs[k].start, jobs[k].result == int'(CORRECT_FIXED) ? FAR : raw);
     end
+    accumulate(maint);
+
+    // The opposite bounds: owed at least, with the port certainly backlogged against every other
+    // source possibly backlogged, and received at most, from every grant possibly in the window.
+    for (int p = 0; p < 4; p++) begin
+      owed_least[p] = new(span + 1);
+      got_most[p] = new(windows + 1);
+      for (int i = 0; i < span; i++) begin
+        int others = maint.n[i] != 0 ? maint_weight : 0;
+        for (int q = 0; q < 4; q++) if (q != p && maybe[q].n[i] != 0) others += weights[q];
+        owed_least[p].r[i+1] = owed_least[p].r[i] +
+            (sure[p].n[i] != 0 ? real'(weights[p]) / real'(weights[p] + others) : 0.0);
+      end
+    end
+    foreach (ops[n]) begin
+      smie_share_op op = ops[n];
+      longint lo, hi;
+      if (op.refused) continue;
+      lo = later(op.grant_lo - window + 1, from);
+      hi = earlier(op.grant_hi, to - window);
+      if (lo > hi) continue;
+      got_most[op.port].n[lo-from] += op.cost;
+      got_most[op.port].n[hi-from+1] -= op.cost;
+    end
+    for (int p = 0; p < 4; p++) accumulate(got_most[p]);
   endfunction
 
   function real owed(int port, int start);
@@ -560,6 +609,22 @@ class smie_share_meter;
 
   function int received(int port, int start);
     return got[port].n[start];
+  endfunction
+
+  function real owed_low(int port, int start);
+    return owed_least[port].r[start+window] - owed_least[port].r[start];
+  endfunction
+
+  function int received_high(int port, int start);
+    return got_most[port].n[start];
+  endfunction
+
+  function real ratio_low(int port, int start);
+    return real'(received(port, start)) / owed(port, start);
+  endfunction
+
+  function real ratio_high(int port, int start);
+    return real'(received_high(port, start)) / owed_low(port, start);
   endfunction
 endclass
 
@@ -645,7 +710,9 @@ class smie_fairness_test extends smie_order_test;
     longint read_wait[4];
     int reads[4];
     real lowest = 1.0e9;
+    real lowest_high = 1.0e9;
     int lowest_port = 1;
+    int lowest_high_port = 1;
     int lowest_start = 0;
     bit [31:0] value;
     smie_share_hook hook = new();
@@ -754,44 +821,62 @@ class smie_fairness_test extends smie_order_test;
     if (meter.unmatched != 0)
       env.error($sformatf("%0d requests not matched to their memory transfers", meter.unmatched));
 
-    // lowest ratio of each port over every window of the span
+    // The lowest share of a port lies between the lowest of its lower bounds and the lowest of
+    // its upper bounds over the windows.
     for (int p = 0; p < 4; p++) begin
       real port_lowest = 1.0e9;
+      real port_highest = 1.0e9;
       int port_start = 0;
       for (int a = 0; a < meter.windows; a++) begin
-        real ratio = real'(meter.received(p, a)) / meter.owed(p, a);
-        if (ratio < port_lowest) begin
-          port_lowest = ratio;
+        if (meter.ratio_low(p, a) < port_lowest) begin
+          port_lowest = meter.ratio_low(p, a);
           port_start = a;
         end
+        if (meter.ratio_high(p, a) < port_highest) port_highest = meter.ratio_high(p, a);
       end
-      $display("top_fairness: port %0d weight %0d, lowest of %0d windows at +%0d: owed %0.1f, received %0d, ratio %0.3f",
-               p, weights[p], meter.windows, port_start, meter.owed(p, port_start),
-               meter.received(p, port_start), port_lowest);
+      $display("top_fairness: port %0d weight %0d, lowest of %0d windows at +%0d: owed %0.1f to %0.1f, received %0d to %0d, ratio %0.3f to %0.3f",
+               p, weights[p], meter.windows, port_start, meter.owed_low(p, port_start),
+               meter.owed(p, port_start), meter.received(p, port_start),
+               meter.received_high(p, port_start), port_lowest,
+               meter.ratio_high(p, port_start));
+      $display("top_fairness: port %0d lowest share over all windows between %0.3f and %0.3f",
+               p, port_lowest, port_highest);
       if (p != 0 && port_lowest < lowest) begin
         lowest = port_lowest;
         lowest_port = p;
         lowest_start = port_start;
+      end
+      if (p != 0 && port_highest < lowest_high) begin
+        lowest_high = port_highest;
+        lowest_high_port = p;
       end
     end
 
     // every port in the worst window
     begin
       int total = 0;
+      real owed_total = 0.0;
       for (int p = 0; p < 4; p++) begin
         total += meter.received(p, lowest_start);
-        $display("top_fairness: window +%0d, port %0d: owed %0.1f, received %0d, ratio %0.3f",
-                 lowest_start, p, meter.owed(p, lowest_start), meter.received(p, lowest_start),
-                 real'(meter.received(p, lowest_start)) / meter.owed(p, lowest_start));
+        owed_total += meter.owed(p, lowest_start);
+        $display("top_fairness: window +%0d, port %0d: owed %0.1f to %0.1f, received %0d to %0d, ratio %0.3f to %0.3f",
+                 lowest_start, p, meter.owed_low(p, lowest_start), meter.owed(p, lowest_start),
+                 meter.received(p, lowest_start), meter.received_high(p, lowest_start),
+                 meter.ratio_low(p, lowest_start), meter.ratio_high(p, lowest_start));
       end
       $display("top_fairness: window +%0d, %0d MAC slots to the four ports, %0.3f per cycle",
                lowest_start, total, real'(total) / real'(meter.window));
+      $display("top_fairness: window +%0d, the upper bounds owed to the four ports add up to %0.1f of %0d MAC slots",
+               lowest_start, owed_total, meter.window);
     end
-    $display("top_fairness: lowest share of ports 1 to 3 is %0.3f (port %0d, weight %0d), target at least 0.90",
-             lowest, lowest_port, weights[lowest_port]);
-    if (lowest < 0.9)
-      env.error($sformatf("port %0d got %0.3f of its weighted share, below 0.90", lowest_port,
-                          lowest));
+    $display("top_fairness: lowest share of ports 1 to 3 is at least %0.3f (port %0d, weight %0d) and at most %0.3f (port %0d), target at least 0.90",
+             lowest, lowest_port, weights[lowest_port], lowest_high, lowest_high_port);
+    if (lowest_high < 0.9)
+      env.error($sformatf("port %0d got at most %0.3f of its weighted share, below 0.90",
+                          lowest_high_port, lowest_high));
+    else if (lowest < 0.9)
+      env.error($sformatf("undecided: port %0d got at least %0.3f of its weighted share, below 0.90, and the upper bound of ports 1 to 3 is %0.3f",
+                          lowest_port, lowest, lowest_high));
     env.sb.hook = null;
     finish();
   endtask

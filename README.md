@@ -358,13 +358,14 @@ the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. One test is listed:
 `top_fairness`.
 
-- Fairness misses its target. Measured against the share that
-  `doc/interface.rst` defines, port 2 (weight 2) receives 0.836 of what it is
-  owed in its lowest window of 10,000 cycles with seed 54, and 0.862 and 0.846
-  with seeds 154 and 254, while port 3 (weight 1) receives 0.96 to 1.01. The
-  four ports together use 0.994 MAC slots per cycle, so the loss is in how
-  slots are divided among the ports. The cause in the arbiter has not been
-  established, and no RTL change has been made for it.
+- Fairness is undecided. The share that `doc/interface.rst` defines rests on
+  grants, which the testbench bounds from the port handshakes. With seed 54
+  (`make test-top`) the lowest share of port 2 (weight 2) lies between 0.844
+  and 0.996 of what it is owed in a window of 10,000 cycles. Run alone on the
+  same build, seed 154 gives 0.869 to 0.995 and seed 254 gives 0.853 to 1.002.
+  The lower bound misses 0.90 and the upper bound meets it. The upper bounds owed to the four ports add up to
+  about 10,900 to 11,000 MAC slots in a window of 10,000, which shows how wide
+  the bounds are. The four ports together use 0.994 MAC slots per cycle.
 - Layout misses its release figure. Six whole-unit runs are routed with every
   figure met (Layout). The whole-unit runs of `smie_regs`, `smie_keystore`,
   `smie_wpath` and `smie_ingress` and every run of `make pnr-parts` have not
