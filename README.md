@@ -366,13 +366,24 @@ the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. One test is listed:
 `top_fairness`.
 
-- Fairness misses its target. Measured against the share that
-  `doc/interface.rst` defines, port 2 (weight 2) receives 0.836 of what it is
-  owed in its lowest window of 10,000 cycles with seed 54, and 0.862 and 0.846
-  with seeds 154 and 254, while port 3 (weight 1) receives 0.96 to 1.01. The
-  four ports together use 0.994 MAC slots per cycle, so the loss is in how
-  slots are divided among the ports. The cause in the arbiter has not been
-  established, and no RTL change has been made for it.
+- Fairness is undecided. The share that `doc/interface.rst` defines rests on
+  grants, which the testbench bounds from the port handshakes. With seed 54
+  (`make test-top`) the lowest share of port 2 (weight 2) lies between 0.844
+  and 0.996 of what it is owed in a window of 10,000 cycles. Run alone on the
+  same build, seed 154 gives 0.869 to 0.995 and seed 254 gives 0.853 to 1.002.
+  The lower bound misses 0.90 and the upper bound meets it. The upper bounds
+  owed to the four ports add up to about 10,900 to 11,000 MAC slots in a window
+  of 10,000, which shows how wide the bounds are. The four ports together use
+  0.994 MAC slots per cycle. An estimate with a fixed delay from grant to
+  handshake puts port 2 at 0.88 to 0.90, so the arbiter may miss the target.
+  Deciding it needs the arbiter's grants, which the ports do not show.
+- A cycle model of the arbiter's choice (not an RTL simulation) shows a
+  weight-1 port that sends partial writes while it is the only source with work
+  building a debt, because each pick costs two slots and its refill gives one.
+  When the other sources return it receives about 0.87 of its share in the
+  next 10,000 cycles. A change that gave a pick without credit to the requester
+  with the highest deficit was tried and not taken, because it made the same
+  debt worse after an idle gap (0.83).
 - Layout misses its release figure. Seven whole-unit runs are routed with every
   figure met (Layout). `smie_keystore` is routed with no router violation and
   positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
