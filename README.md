@@ -140,7 +140,7 @@ targets are the requirements' figures.
 | Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.966 | `make test` (`top_throughput_pool`) |
 | Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 28 worst, 24.0 mean | `make test` (`top_latency`) |
-| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 83.6% (port 2, weight 2, seed 54), a miss | `make test` (`top_fairness`, listed as failing) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | between 84.4% and 99.6% (port 2, weight 2, seed 54), undecided | `make test` (`top_fairness`, listed as failing) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
@@ -152,9 +152,11 @@ targets are the requirements' figures.
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit d0066f1, 2026-12-21 | at most 30 minutes | 22.8 minutes, 143.1 CPU minutes, beside three gate-level builds | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
-The fairness figure is a lower bound. `top_fairness` computes what each port is
-owed from the handshakes it sees, with bounds that can only raise the owed share
-or lower the received one (`doc/testplan.rst`, Fairness).
+The fairness figure is a pair of bounds. `top_fairness` computes what each port
+is owed and receives from the handshakes it sees, once with bounds that can only
+lower the share and once with bounds that can only raise it
+(`doc/testplan.rst`, Fairness). It passes when the lower bound reaches 90% and
+reports a miss when the upper bound does not.
 
 ### Synthesis
 
