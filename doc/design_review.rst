@@ -6,7 +6,10 @@ cases through it. Rows 1 to 8 come from the first review of the whole plan and
 rows 9 to 13 from the second review of the revised ordering, key-load and
 arbitration rules. Rows 14 to 22 come from the review of the ready lists and the
 arbiter tree that replaced the per-queue FIFOs. Rows 23 and 24 were found in the
-RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
+RTL, and rows 25 to 29 come from the review of their fix. Rows 30 and 31 come
+from the review of an arbiter change that would give a pick without credit to
+the requester with the highest deficit. The change was not taken, because row
+30 showed it starving a port that had built a debt. The fixes are part of
 ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -277,3 +280,22 @@ RTL, and rows 25 to 29 come from the review of their fix. The fixes are part of
        other slots can lengthen it, and keep upstream requests merged after it
        out of the wait
      - ``top_release_maint_pending``, ``top_release_busy``
+   * - 30
+     - Weights {1, 1, 2, 1} and maintenance 1. Port 1 sends partial writes while
+       it is the only source with work. Each pick charges two slots and each
+       refill gives one, so its deficit falls one slot per pick. When the other
+       sources return, port 1 repays the debt and receives about 0.87 of its
+       share in the next 10,000 cycles, or 0.83 after an idle gap with the
+       change
+     - Major
+     - None in the RTL yet. The change was not taken, and the weakness of the
+       current arbiter is listed in the README's known issues
+     - No test yet. ``top_fairness`` starts with every port backlogged and
+       does not reach this case
+   * - 31
+     - The arbiter text said that a positive balance is kept up to one quantum
+       when a source or slot runs dry, while the refill clears it
+     - Minor
+     - The text says that a source or slot that has run dry loses its positive
+       balance at the next refill and keeps any debt less one quantum
+     - Documentation only
