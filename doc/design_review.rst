@@ -284,9 +284,10 @@ the requester with the highest deficit. The change was not taken, because row
      - Weights {1, 1, 2, 1} and maintenance 1. Port 1 sends partial writes while
        it is the only source with work. Each pick charges two slots and each
        refill gives one, so its deficit falls one slot per pick. When the other
-       sources return, port 1 repays the debt and receives about 0.87 of its
-       share in the next 10,000 cycles, or 0.83 after an idle gap with the
-       change
+       sources return straight after, port 1 repays the debt and receives
+       about 0.87 of its share in the next 10,000 cycles, with or without the
+       change. With the change, port 0 capped for 40 cycles out of every 80
+       leaves port 1 at 0.83, against 1.10 without it
      - Major
      - None in the RTL yet. The change was not taken, and the weakness of the
        current arbiter is listed in the README's known issues

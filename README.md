@@ -384,8 +384,9 @@ pass fails the run until it is removed from the list. One test is listed:
   building a debt, because each pick costs two slots and its refill gives one.
   When the other sources return it receives about 0.87 of its share in the
   next 10,000 cycles. A change that gave a pick without credit to the requester
-  with the highest deficit was tried and not taken, because it made the same
-  debt worse after an idle gap (0.83).
+  with the highest deficit was tried and not taken, because it made such a
+  debt starve the port in other cases (0.83 where port 0 is capped for 40
+  cycles out of every 80, against 1.10 without it).
 - Layout misses its release figure. Seven whole-unit runs are routed with every
   figure met (Layout). `smie_keystore` is routed with no router violation and
   positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
