@@ -146,8 +146,8 @@ targets are the requirements' figures.
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level, commit 42d31b3 | | 22,372,038 (605 CPU seconds) | `make search-w3` |
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
-| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 53 worst over 480 jobs, 12 seeds, bound there 234 | `make test` (`top_search_fixed_wait_load`) |
-| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.110 lines per cycle | `make test` (`top_init_rate`) |
+| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 45 worst over 40 jobs (seed 160), bound there 228 | `make test` (`top_search_fixed_wait_load`) |
+| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.101 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit d0066f1, 2026-12-21 | at most 30 minutes | 22.8 minutes, 143.1 CPU minutes, beside three gate-level builds | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
@@ -412,7 +412,7 @@ pass fails the run until it is removed from the list. One test is listed:
   the ports. `top_search_fixed_wait_load` takes the grant of the write-back as
   the earlier of the first FIXED read and the write-back's downstream AW, and
   allows the raw read 400 cycles to reach memory on top of the bound, so it
-  catches only a wait far past the bound. The worst wait it saw was 53 cycles.
+  catches only a wait far past the bound. The worst wait it saw in `make test` was 45 cycles.
 - A release waits for every maintenance operation of its slot, so same-line
   requests of other slots can lengthen it.
 - The full weight-3 correction runs outside CI (`make search-w3-top`, 123 CPU
