@@ -149,7 +149,7 @@ targets are the requirements' figures.
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 45 worst over 40 jobs (seed 160), bound there 228 | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.101 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit d0066f1, 2026-12-21 | at most 30 minutes | 22.8 minutes, 143.1 CPU minutes, beside three gate-level builds | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f867b4b, 2026-12-21 | at most 30 minutes | 22.6 minutes, 163.4 CPU minutes (test 46.4, planted faults 108.6), beside niced test builds | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figure is a pair of bounds. `top_fairness` computes what each port
@@ -333,17 +333,20 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit d0066f1 `make test` ends with 124,280 passed and 0 failed checks, and
-`top_fairness` fails as a listed known issue. The unit testbenches count individual checks (crypto 99,209, key store and
-registers 24,032, correction search 608, register header 218) or tests (ingress
-and downstream port 24, op table and arbiter 29 on each of two seeds, write path
-and read verifier 17), and the top-level suite counts 94 tests on the default
-build and 21 on the minimal build. `make lint` and `make elab` are
+On commit f867b4b `make test` (run by `.ci/run`) ends with 124,298 passed and
+0 failed checks, and `top_fairness` fails as a listed known issue. The unit
+testbenches count individual checks (crypto 99,209, key store and registers
+24,032, correction search 609, register header 218) or tests (ingress and
+downstream port 24, op table and arbiter 29 on each of two seeds, write path
+and read verifier 17), and the top-level suite counts 105 tests on the default
+build and 27 on the minimal build. The two-sided fairness measure that
+followed on commit e22e08f changes only `top_fairness`, which still fails as
+listed. `make lint` and `make elab` are
 clean on both builds. The false-correction bound of `doc/collision.rst` is
 3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3, computed from the
 formula on that page with no make target.
 
-On the same commit `make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
+On commit f867b4b `make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
 branches (1,079) of `rtl/*.sv` over every test suite, after four waivers of 13
 counters with their reasons in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
@@ -403,6 +406,12 @@ pass fails the run until it is removed from the list. One test is listed:
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
   been simulated. Every unit netlist passes its own top-level test
   (`make gate-units`).
+- The processor time of `.ci/run` has grown to 163.4 CPU minutes on commit
+  f867b4b (measured beside niced test builds, which share the cores), from
+  143.1 on commit d0066f1. The planted faults take 108.6 of them, almost all in
+  rebuilding the top-level model for each row. On two cores that comes to
+  about 100 minutes of wall time, against 72 minutes measured at 117 CPU
+  minutes. Nothing has yet been done to cut it.
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
