@@ -279,7 +279,7 @@ cannot read. Every layout runs alone with every core (`SYN_CORES` defaults to
 `nproc`).
 
 The runs below were made one at a time on 8 cores, on commit 8509b2f and, for
-`smie_regs` and `smie_keystore`, on commit 37619fa. The RTL and the flow
+`smie_regs`, `smie_keystore` and the parts, on commit 37619fa. The RTL and the flow
 configuration of every run are those of this tree. The last two ran beside
 niced test builds, which lengthened their wall times. Every run is routed with
 every net connected and no router violation. Every run but `smie_keystore` has
@@ -296,6 +296,8 @@ hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 | `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
 | `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
+| `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
+| `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The table below gives every RTL module with the run that lays it out.
@@ -310,11 +312,11 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | not yet run |
-| `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | not yet run |
+| `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | `sbox_key` yes, the others not yet run |
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
 | `smie_optable_merge`, `smie_optable_wake`, `smie_optable_lists` | their own parts, also in `optable_small` | not yet run |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
-| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | not yet run |
+| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | `arb_source` yes, the others not yet run |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last` | not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
 | `smie_search_jobs`, `smie_search_ctrl`, `smie_search_feed`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
@@ -390,12 +392,13 @@ pass fails the run until it is removed from the list. One test is listed:
   with the highest deficit was tried and not taken, because it made such a
   debt starve the port in other cases (0.83 where port 0 is capped for 40
   cycles out of every 80, against 1.10 without it).
-- Layout misses its release figure. Seven whole-unit runs are routed with every
-  figure met (Layout). `smie_keystore` is routed with no router violation and
+- Layout misses its release figure. Seven whole-unit runs and the parts
+  `sbox_key` and `arb_source` are routed with every figure met (Layout).
+  `smie_keystore` is routed with no router violation and
   positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
   run fails. It is the first layout of that unit, and no hold margin has been
-  tried yet. The whole-unit runs of `smie_wpath` and `smie_ingress` and every
-  run of `make pnr-parts` have not been started, because each layout runs
+  tried yet. The whole-unit runs of `smie_wpath` and `smie_ingress` and the
+  other runs of `make pnr-parts` have not been started, because each layout runs
   alone and the two whole units here took 67 and 122 minutes beside test
   builds. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
   50,000 cells, and the top-level glue and the compare stage of `smie_search`
