@@ -298,6 +298,7 @@ hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
+| `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The table below gives every RTL module with the run that lays it out.
@@ -312,7 +313,7 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | not yet run |
-| `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | `sbox_key` yes, the others not yet run |
+| `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
 | `smie_optable_merge`, `smie_optable_wake`, `smie_optable_lists` | their own parts, also in `optable_small` | not yet run |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
@@ -383,7 +384,10 @@ pass fails the run until it is removed from the list. One test is listed:
   of 10,000, which shows how wide the bounds are. The four ports together use
   0.994 MAC slots per cycle. An estimate with a fixed delay from grant to
   handshake puts port 2 at 0.88 to 0.90, so the arbiter may miss the target.
-  Deciding it needs the arbiter's grants, which the ports do not show.
+  Deciding it needs the arbiter's grants, which the ports do not show. A
+  temporary monitor of the arbiter's own state, not part of the testbench,
+  gave port 2 between 0.917 and 0.929 of its share in its lowest window with
+  the same three seeds, and ports 1 and 3 at least 0.966.
 - A cycle model of the arbiter's choice (not an RTL simulation) shows a
   weight-1 port that sends partial writes while it is the only source with work
   building a debt, because each pick costs two slots and its refill gives one.
@@ -393,7 +397,7 @@ pass fails the run until it is removed from the list. One test is listed:
   debt starve the port in other cases (0.83 where port 0 is capped for 40
   cycles out of every 80, against 1.10 without it).
 - Layout misses its release figure. Seven whole-unit runs and the parts
-  `sbox_key` and `arb_source` are routed with every figure met (Layout).
+  `sbox_key`, `sbox_round` and `arb_source` are routed with every figure met (Layout).
   `smie_keystore` is routed with no router violation and
   positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
   run fails. It is the first layout of that unit, and no hold margin has been
