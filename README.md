@@ -383,11 +383,12 @@ pass fails the run until it is removed from the list. One test is listed:
   owed to the four ports add up to about 10,900 to 11,000 MAC slots in a window
   of 10,000, which shows how wide the bounds are. The four ports together use
   0.994 MAC slots per cycle. An estimate with a fixed delay from grant to
-  handshake puts port 2 at 0.88 to 0.90, so the arbiter may miss the target.
-  Deciding it needs the arbiter's grants, which the ports do not show. A
-  temporary monitor of the arbiter's own state, not part of the testbench,
-  gave port 2 between 0.917 and 0.929 of its share in its lowest window with
-  the same three seeds, and ports 1 and 3 at least 0.966.
+  handshake puts port 2 at 0.88 to 0.90. Deciding it needs the arbiter's
+  grants, which the ports do not show. A temporary monitor of the arbiter's own
+  state, which is not part of the testbench, gave port 2 between 0.917 and
+  0.929 of its share in its lowest window with the same three seeds, and ports
+  1 and 3 at least 0.966, so the target is likely met with little margin. No
+  grant monitor has been added to the testbench yet.
 - A cycle model of the arbiter's choice (not an RTL simulation) shows a
   weight-1 port that sends partial writes while it is the only source with work
   building a debt, because each pick costs two slots and its refill gives one.
@@ -397,9 +398,9 @@ pass fails the run until it is removed from the list. One test is listed:
   debt starve the port in other cases (0.83 where port 0 is capped for 40
   cycles out of every 80, against 1.10 without it).
 - Layout misses its release figure. Seven whole-unit runs and the parts
-  `sbox_key`, `sbox_round` and `arb_source` are routed with every figure met (Layout).
-  `smie_keystore` is routed with no router violation and
-  positive setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
+  `sbox_key`, `sbox_round` and `arb_source` are routed with every figure met
+  (Layout). `smie_keystore` is routed with no router violation and positive
+  setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
   run fails. It is the first layout of that unit, and no hold margin has been
   tried yet. The whole-unit runs of `smie_wpath` and `smie_ingress` and the
   other runs of `make pnr-parts` have not been started, because each layout runs
