@@ -299,6 +299,7 @@ hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
+| `arb_group` | 6,049 | 0 | 689 | 5,812 | +806.4 / +1,464.2 | +53.6 / +37.8 | 13 | 5.4 | `make pnr-parts SYN_PARTS=arb_group` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The table below gives every RTL module with the run that lays it out.
@@ -317,7 +318,7 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
 | `smie_optable_merge`, `smie_optable_wake`, `smie_optable_lists` | their own parts, also in `optable_small` | not yet run |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
-| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | `arb_source` yes, the others not yet run |
+| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last` | not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
 | `smie_search_jobs`, `smie_search_ctrl`, `smie_search_feed`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
@@ -398,7 +399,7 @@ pass fails the run until it is removed from the list. One test is listed:
   debt starve the port in other cases (0.83 where port 0 is capped for 40
   cycles out of every 80, against 1.10 without it).
 - Layout misses its release figure. Seven whole-unit runs and the parts
-  `sbox_key`, `sbox_round` and `arb_source` are routed with every figure met
+  `sbox_key`, `sbox_round`, `arb_source` and `arb_group` are routed with every figure met
   (Layout). `smie_keystore` is routed with no router violation and positive
   setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
   run fails. It is the first layout of that unit, and no hold margin has been
