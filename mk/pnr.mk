@@ -45,10 +45,15 @@ SYN_PART_tweak_rest = smie_tweak
 SYN_STANDINS_tweak_rest = $(SYN_STANDINS_SBOX)
 SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 
+# Parts with many ports for their logic get a larger die, so that the pins fit on its edge.
+SYN_UTIL_optable_wake = 20
+SYN_UTIL_search_ctrl = 20
+
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
 pnr_vars = SMIE_UNIT=$(call syn_unit,$(1)) SMIE_PARAMS="$(call syn_params,$(1))" \
-  SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1)
+  SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1) \
+  $(if $(SYN_UTIL_$(1)),CORE_UTILIZATION=$(SYN_UTIL_$(1)))
 
 # every run, whether it completed or not, is read back by syn/pnr_report.py, which fails on a
 # missing report or a line it cannot read

@@ -403,7 +403,10 @@ pass fails the run until it is removed from the list. One test is listed:
   (Layout). `smie_keystore` is routed with no router violation and positive
   setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
   run fails. It is the first layout of that unit, and no hold margin has been
-  tried yet. The whole-unit runs of `smie_wpath` and `smie_ingress` and the
+  tried yet. The first runs of `optable_wake` and `search_ctrl` stopped at pin
+  placement, because their dies at 40% utilization were too small for their
+  3,636 and 2,571 pins. `mk/pnr.mk` now gives both 20%, and neither has been
+  run to the end with it. The whole-unit runs of `smie_wpath` and `smie_ingress` and the
   other runs of `make pnr-parts` have not been started, because each layout runs
   alone and the two whole units here took 67 and 122 minutes beside test
   builds. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
