@@ -49,11 +49,17 @@ SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 SYN_UTIL_optable_wake = 20
 SYN_UTIL_search_ctrl = 20
 
+# Runs whose hold slack at BC came out negative after detailed routing, with the flow's repair at
+# no margin, repair hold at the clock tree and global routing stages with this margin in ps, so
+# that the routed wires leave the slack positive. Their setup slack is many times the margin.
+SYN_HOLD_smie_keystore = 20
+
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
 pnr_vars = SMIE_UNIT=$(call syn_unit,$(1)) SMIE_PARAMS="$(call syn_params,$(1))" \
   SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1) \
-  $(if $(SYN_UTIL_$(1)),CORE_UTILIZATION=$(SYN_UTIL_$(1)))
+  $(if $(SYN_UTIL_$(1)),CORE_UTILIZATION=$(SYN_UTIL_$(1))) \
+  $(if $(SYN_HOLD_$(1)),HOLD_SLACK_MARGIN=$(SYN_HOLD_$(1)))
 
 # every run, whether it completed or not, is read back by syn/pnr_report.py, which fails on a
 # missing report or a line it cannot read
