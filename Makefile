@@ -70,7 +70,7 @@ print-%:
 	@echo $($*)
 
 mutants:
-	@scripts/mutants.py run --build $(BUILD)/mutants --clean-build $(BUILD) --jobs $(JOBS)
+	@scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
@@ -79,9 +79,9 @@ check-regs-header:
 	@python3 scripts/check_regs_header.py
 
 # the command continuous integration runs. Lint and elab run niced beside the tests. The planted
-# faults follow the tests, because their builds take the tests' objects from ccache, with formal
-# niced beside them and the coverage report of the test runs. Every step runs to its end so that
-# one failure does not hide another, and the processor time of every step ends the output
+# faults follow the tests, with formal niced beside them and the coverage report of the test runs.
+# Every step runs to its end so that one failure does not hide another, and the processor time of
+# every step ends the output
 CI_STEPS := lint elab test mutants coverage formal
 
 ci:

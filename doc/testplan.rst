@@ -1348,7 +1348,8 @@ runs no test. It merges the counters of all runs with ``verilator_coverage``
 and reports every file and the totals. The testbenches and the checkers under
 ``rtl/chk`` are built without line counters and keep only their cover points.
 Runs made for other purposes, such as the planted faults and ``search-w3``,
-write their counters to ``/dev/null``.
+write their counters to ``/dev/null``, and the top-level model of a planted
+fault is built without counters.
 
 Verilator places a counter on each block of procedural statements and on each
 arm of a decision. Counters at the same source position are added up over
@@ -1537,15 +1538,14 @@ table only when its copy does not build or its line is gone.
 Row M37 left the table when the raw read request line of the correction
 search that it named was rewritten for job epochs.
 
-``make mutants`` (``scripts/mutants.py run``) copies the tree once per row,
-puts the new text in place of the old in the copy and builds the suite's model
-there. ccache supplies the objects of every file the fault leaves unchanged,
-because the copy is compiled with the options of ``make test``. The row's test
-then runs alone on that model with its seed and ``+stop_at_failure``, so a
-unit testbench ends at its first failing check and a top-level test at its
-first error, with its FAIL line. A failed assertion of a bound checker stops
-either at once. Each row gets one line with its verdict and processor time, and
-the target ends with the totals.
+``make mutants`` (``scripts/mutants.py run``) first builds the models of an
+unchanged copy of the tree and runs every named test on them. It then copies
+the tree once per row, puts the new text in place of the old in the copy and
+builds the suite's model there. The row's test runs alone on that model with
+its seed and ``+stop_at_failure``, so a unit testbench ends at its first
+failing check and a top-level test at its first error, with its FAIL line. A
+failed assertion of a bound checker stops either at once. Each row gets one
+line with its verdict and processor time, and the target ends with the totals.
 
 .. list-table::
    :header-rows: 1
@@ -1628,18 +1628,30 @@ survivor and needs a new test or an equivalence proof.
 
 Rows start with the waived rows and then the top-level rows, on as many
 workers as there are cores. Each row's build gets one compile job while more
-rows wait than there are workers, and a share of the cores after that. Before
-the rows, every named test runs once on the models of ``make test``, and a row
-whose test fails there fails with it.
+rows wait than there are workers, and a share of the cores after that. A row
+whose named test fails on the unchanged copy fails with it.
 
-A row costs one partial rebuild of its model and one short test. In the
-discovery runs on three cores of a loaded machine a top-level row took about 75
-processor seconds, an op table row 30 to 60, a search row 20 (180 where the
-fault changes most of the generated files), a key store row 70 to 210 and a
-crypto, ingress or write path row 10 to 70. The two waived rows run the op table
-suite on both seeds and rebuild most of its model, 400 to 600 seconds each. The
-whole target comes to about 60 processor minutes, against 180 when every row ran
-its whole suite.
+The top-level model of a planted fault is built with assertions on, without
+coverage counters, which no planted-fault run reads, and at ``-O0``, because
+its build is long and its one test short. The unit models are built with the
+options of ``make test``. The unchanged copy is built with the same options as
+the rows before any row starts, and ccache gives every row the objects of the
+files that its fault leaves unchanged. Note that GCC writes a different
+precompiled header each time it compiles the same header. A row that compiled
+the header of its model anew would miss the cache for every object that
+includes it, so the copy's header is in the cache before the rows start.
+
+A row costs one partial rebuild of its model and one short test. Measured with
+``scripts/mutants.py run --rows M41,M42,M49 --jobs 1 --make-jobs 2`` from an
+empty ccache, the unchanged top-level copy took 269 processor seconds and each
+row 51 to 54, nearly all of it verilation, or 45 to 46 once the rows' own
+objects were cached. The top-level model of ``make test`` takes about 800
+processor seconds to build from an empty cache
+(``make build/dv/default/smie_tb``). With the unit models of
+``make test`` in the cache, the unchanged unit copies of
+``--rows M05,M07,M08,M09,M15,M32`` took 71 processor seconds and the rows 6 to
+48 each. The two waived rows run the op table suite on both seeds and rebuild
+most of its model, about 250 processor seconds each (``--rows M29``).
 
 Gate-level tests
 ----------------

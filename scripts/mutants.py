@@ -5,11 +5,12 @@ draw: picks RTL lines with shuf and a fault for each from a fixed operator
 list, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
 table are kept, so later draws only add rows.
 
-run: applies every row whose unit is enabled to a copy of the tree, builds the
-model of the row's suite there and runs the row's one test on it with the
-row's seed, ending at the first failing check. The row is killed when that
-test fails (a testbench cycle watchdog counts as a failure). A build error, a
-missing test or a wall-clock time-out never counts as a kill.
+run: builds the models of an unchanged copy of the tree, where every named test
+must pass, then applies every row whose unit is enabled to a copy of its own,
+builds the model of the row's suite there and runs the row's one test on it
+with the row's seed, ending at the first failing check. The row is killed when
+that test fails (a testbench cycle watchdog counts as a failure). A build
+error, a missing test or a wall-clock time-out never counts as a kill.
 
 discover: runs each row once against every test of its suite, one test at a
 time in the order of the full run, stops at the first that kills it and
@@ -74,6 +75,11 @@ UNIT_TESTS = {
 # the workers at the end
 TEST_ORDER = ["test-maint", "test-optarb", "test-search", "test-keystore", "test-crypto", "test-ingress",
               "test-wrv"]
+
+# The top-level model of a planted fault has no coverage counters and compiles at -O0, because its
+# build is long and its one test short. The unit models keep the options of make test, so that
+# the unchanged copy can take their objects from the test models.
+SUITE_VARIABLES = {"test-maint": {"COV_FLAGS": "", "MODEL_CXX_FAST": "OPT_FAST=-O0"}}
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|accept|_en\b|_en_|_we\b|state|count|cnt|credit|ptr|push|pop|fire|hold|wait|head|"
@@ -200,9 +206,11 @@ def stop_group(pid):
         pass
 
 
-def make(target, work, variables, timeout, jobs=1, build=None):
+def make(target, work, variables, timeout, jobs=1):
     """Runs one make target of the copy; returns exit code (None on time-out), log and cpu seconds."""
-    command = ["make", "-s", "-j%d" % jobs, target, "BUILD=" + (build or os.path.join(work, "build"))]
+    suite = target.rsplit("-", 1)[0]
+    variables = dict(SUITE_VARIABLES.get(suite, {}), **variables)
+    command = ["make", "-s", "-j%d" % jobs, target, "BUILD=" + os.path.join(work, "build")]
     command += ["%s=%s" % item for item in variables.items()]
     process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, start_new_session=True)
@@ -219,10 +227,9 @@ def make(target, work, variables, timeout, jobs=1, build=None):
     return code, log, usage.ru_utime + usage.ru_stime
 
 
-def one_test(row, work, test, seed, timeout, build=None):
+def one_test(row, work, test, seed, timeout):
     """Verdict of one test on the built copy: killed, survived, no test, timed out or no verdict."""
-    code, log, seconds = make(row["suite"] + "-one", work, {"ONE_TEST": test, "ONE_SEED": seed}, timeout,
-                              build=build)
+    code, log, seconds = make(row["suite"] + "-one", work, {"ONE_TEST": test, "ONE_SEED": seed}, timeout)
     if code is None:
         verdict = "timed out"
     elif NO_TEST.search(log):
@@ -236,11 +243,16 @@ def one_test(row, work, test, seed, timeout, build=None):
     return verdict, log, seconds
 
 
-def prepare(row, build, make_jobs, timeout):
-    """Copies the tree, applies the fault and builds the suite's model; returns work, verdict, log, cpu."""
-    work = os.path.abspath(os.path.join(build, row["id"]))
+def copy_tree(build, name):
+    work = os.path.abspath(os.path.join(build, name))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
+    return work
+
+
+def prepare(row, build, make_jobs, timeout):
+    """Copies the tree, applies the fault and builds the suite's model; returns work, verdict, log, cpu."""
+    work = copy_tree(build, row["id"])
     if not apply(row, work):
         return work, "gone", "", 0.0
     test = row["test"] if row["test"] not in ("", "all") else ""
@@ -266,23 +278,27 @@ def run_one(row, build, make_jobs, timeout):
 
 
 def clean_runs(pairs, args):
-    """Runs each (suite, test, seed) on the models of the unchanged tree in args.clean_build.
+    """Runs each (suite, test, seed) on the models of an unchanged copy of the tree.
 
-    A test that fails there cannot show that a fault is caught. Returns the verdicts and the cpu seconds."""
+    A test that fails there cannot show that a fault is caught. The copy is built before any row, so
+    that the rows find its objects in ccache. Returns the verdicts and the cpu seconds."""
     seconds = 0.0
+    work = copy_tree(args.build, "clean")
     for suite in sorted({suite for suite, _, _ in pairs}):
-        code, log, build_seconds = make(suite + "-build", ".", {}, args.timeout, args.jobs, args.clean_build)
+        tests = " ".join(sorted({test for each, test, _ in pairs if each == suite}))
+        code, log, build_seconds = make(suite + "-build", work, {"ONE_TEST": tests}, args.timeout, args.jobs)
         seconds += build_seconds
         if code != 0:
             print(log[-2000:])
             sys.exit("mutants: the unchanged tree does not build %s" % suite)
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pair: pool.submit(one_test, {"suite": pair[0]}, ".", pair[1], pair[2], args.timeout,
-                                     args.clean_build) for pair in sorted(pairs)}
+        futures = {pair: pool.submit(one_test, {"suite": pair[0]}, work, pair[1], pair[2], args.timeout)
+                   for pair in sorted(pairs)}
         for pair, future in futures.items():
             verdicts[pair], _, run_seconds = future.result()
             seconds += run_seconds
+    shutil.rmtree(work, ignore_errors=True)
     return verdicts, seconds
 
 
@@ -380,7 +396,8 @@ def run(args):
     pairs = {(row["suite"], row["test"], seed) for row in rows if row["test"] not in ("", "all")
              for seed in row["seed"].split()}
     clean, total_seconds = clean_runs(pairs, args)
-    print("mutants: %d named tests on the unchanged tree, %.0f processor seconds" % (len(pairs), total_seconds))
+    print("mutants: %d named tests on the unchanged copy, %.0f processor seconds with its builds" % (
+        len(pairs), total_seconds))
     broken = {pair for pair, verdict in clean.items() if verdict != "survived"}
 
     # Rows start longest first. Each row's build takes one compile job while more rows wait than
@@ -449,8 +466,6 @@ def main():
         run_parser.add_argument("--make-jobs", type=int, default=0,
                                 help="compile jobs of each row, by default shared out by the rows waiting")
         run_parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per build or test")
-        run_parser.add_argument("--clean-build", default="build",
-                                help="build folder of the unchanged tree, where the named tests must pass")
         run_parser.add_argument("--verbose", action="store_true")
         run_parser.add_argument("--rows", default="", help="comma-separated row ids")
         if name == "discover":
