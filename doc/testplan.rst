@@ -1547,6 +1547,11 @@ failing check and a top-level test at its first error, with its FAIL line. A
 failed assertion of a bound checker stops either at once. Each row gets one
 line with its verdict and processor time, and the target ends with the totals.
 
+``scripts/mutants.py run --rows M41,M49`` runs the named rows only, after the
+unchanged copy of their suites has been built and has passed the named tests. A
+name that the table does not hold fails the run, and so does a row whose
+``ci`` column is ``no`` unless ``--all`` is given.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
@@ -1569,6 +1574,9 @@ line with its verdict and processor time, and the target ends with the totals.
    * - no test
      - The row names no test, or the testbench does not know the name
      - Fails
+   * - bad test
+     - The named test fails on the unchanged copy, so the row is not run
+     - Fails
    * - timed out
      - The build or the test took more than an hour of wall time
      - Fails
@@ -1579,7 +1587,8 @@ line with its verdict and processor time, and the target ends with the totals.
 A row whose note begins with ``equivalent`` is not run, and the note names its
 proof. A waived row names ``all`` as its test and runs the suite's full run on
 each seed it lists. It must survive, and a waived row that is killed fails the
-target until its note is removed.
+target until its note is removed. Its full run is not repeated on the unchanged
+copy, because a failure there would kill the row and fail the target too.
 
 Each suite selects one test as follows.
 
@@ -1628,8 +1637,7 @@ survivor and needs a new test or an equivalence proof.
 
 Rows start with the waived rows and then the top-level rows, on as many
 workers as there are cores. Each row's build gets one compile job while more
-rows wait than there are workers, and a share of the cores after that. A row
-whose named test fails on the unchanged copy fails with it.
+rows wait than there are workers, and a share of the cores after that.
 
 The top-level model of a planted fault is built with assertions on, without
 coverage counters, which no planted-fault run reads, and at ``-O0``, because

@@ -257,6 +257,8 @@ def prepare(row, build, make_jobs, timeout):
         return work, "gone", "", 0.0
     test = row["test"] if row["test"] not in ("", "all") else ""
     code, log, seconds = make(row["suite"] + "-build", work, {"ONE_TEST": test}, timeout, make_jobs)
+    if code is None:
+        return work, "timed out", log, seconds
     if code != 0:
         return work, "no build", log, seconds
     return work, "", log, seconds
@@ -331,7 +333,11 @@ def discover_one(row, build, make_jobs, timeout, usable):
 def selected_rows(args):
     rows = [row for row in read_table() if args.all or row["ci"] == "yes"]
     if args.rows:
-        rows = [row for row in rows if row["id"] in args.rows.split(",")]
+        wanted = [name for name in args.rows.split(",") if name]
+        missing = sorted(set(wanted) - {row["id"] for row in rows})
+        if missing:
+            sys.exit("mutants: no enabled row %s" % ",".join(missing))
+        rows = [row for row in rows if row["id"] in wanted]
     return rows
 
 
@@ -391,7 +397,7 @@ def run(args):
     counts = collections.Counter()
     known = fixed = 0
 
-    # A named test must pass on the unchanged tree, or its failure would not show that the fault is
+    # A named test must pass on the unchanged copy, or its failure would not show that the fault is
     # caught. Rows of a test that fails there count as failed.
     pairs = {(row["suite"], row["test"], seed) for row in rows if row["test"] not in ("", "all")
              for seed in row["seed"].split()}
@@ -421,7 +427,7 @@ def run(args):
         results = {future.result()[0]["id"]: future.result() for future in futures}
     for row in order:
         if bad(row):
-            results[row["id"]] = (row, "bad test", "%s fails on the unchanged tree" % row["test"], 0.0)
+            results[row["id"]] = (row, "bad test", "%s fails on the unchanged copy" % row["test"], 0.0)
     for row, verdict, log, seconds in (results[row["id"]] for row in rows):
         total_seconds += seconds
         listed = row["note"].startswith("known") or row["note"].startswith("waived")

@@ -115,6 +115,8 @@ with the processor and wall time of every step and their total. Job counts
 follow the cores available (`nproc`, or `JOBS=<n>`). `make test` builds every
 model through one make job server and runs every test from one queue with one
 slot per core, and `make mutants` runs one row per core.
+`scripts/mutants.py run --rows M41,M49` runs only the named rows of the
+planted-fault table.
 
 Other targets: `make model` runs the Murphi models (installs the Debian package
 rumur if missing), `make synth`, `make synth-unit`, `make pnr`,
