@@ -10,11 +10,11 @@ INGRESS_UNIT_SRC := rtl/smie_pkg.sv rtl/smie_fifo.sv rtl/smie_ram_1r1w.sv \
 .PHONY: test-ingress
 
 # ingress and downstream port with their checkers, one build, every test in one run
-$(INGRESS_UNIT_OBJ)/Vsmie_ingress_tb: $(INGRESS_UNIT_SRC) \
+$(INGRESS_UNIT_OBJ)/Vsmie_ingress_tb: $(INGRESS_UNIT_SRC) $(INGRESS_UNIT_DIR)/smie_ingress_tb_common.svh \
   $(INGRESS_UNIT_DIR)/smie_ingress_tb_finish.cpp $(COV_VLT)
 	@mkdir -p $(INGRESS_UNIT_OBJ)
 	@$(call cpu_time,test-ingress) $(VERILATE) --assert $(VERILATOR_SHORT_CXX) \
-	  --x-initial unique --x-assign unique --timescale 1ns/100ps $(COV_FLAGS) \
+	  --x-initial unique --x-assign unique --timescale 1ns/100ps $(COV_FLAGS) -I$(INGRESS_UNIT_DIR) \
 	  --top-module smie_ingress_tb --Mdir $(INGRESS_UNIT_OBJ) \
 	  -CFLAGS -DVL_USER_FINISH $(INGRESS_UNIT_SRC) $(INGRESS_UNIT_DIR)/smie_ingress_tb_finish.cpp
 	@+$(call cpu_time,test-ingress) $(call model_cxx,$(INGRESS_UNIT_OBJ),smie_ingress_tb,$(MODEL_CXX_SHORT))

@@ -8,45 +8,9 @@ module smie_dnport_utb
 
   localparam int unsigned TIMEOUT = 2000;
 
-  typedef enum int {
-    READY_ALWAYS,
-    READY_RANDOM,
-    READY_NEVER
-  } ready_mode_e;
-
   int unsigned errors;
 
-  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
-  bit stop_at_failure = $test$plusargs("stop_at_failure");
-
-  function automatic void check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("FAIL cycle %0d: %s", cycle, what);
-      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
-    end
-  endfunction
-
-  function automatic logic [DATA_W-1:0] pattern(input int unsigned seed);
-    logic [DATA_W-1:0] value;
-    for (int w = 0; w < DATA_W / 32; w++) begin
-      value[32*w+:32] = seed * 32'h9e37_79b9 + w * 32'h0101_0101 + 32'h5a5a_0000;
-    end
-    return value;
-  endfunction
-
-  function automatic logic ready_value(input ready_mode_e mode);
-    case (mode)
-      READY_ALWAYS: return 1'b1;
-      READY_RANDOM: return 1'($urandom_range(0, 1));
-      default:      return 1'b0;
-    endcase
-  endfunction
-
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
-  endtask
-
+  `include "smie_ingress_tb_common.svh"
 
   typedef struct {
     logic [ID_W-1:0]   id;
@@ -292,14 +256,7 @@ module smie_dnport_utb
     m_axi_rresp  = resp;
     m_axi_rlast  = 1'b1;
     m_axi_rvalid = 1'b1;
-    #1;
-    while (!m_axi_rready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    m_axi_rvalid = 1'b0;
+    handshake(m_axi_rvalid, m_axi_rready);
   endtask
 
   task automatic dn_b_send(input int unsigned op, input logic [RESP_W-1:0] resp);
@@ -307,14 +264,7 @@ module smie_dnport_utb
     m_axi_bid    = OP_W'(op);
     m_axi_bresp  = resp;
     m_axi_bvalid = 1'b1;
-    #1;
-    while (!m_axi_bready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    m_axi_bvalid = 1'b0;
+    handshake(m_axi_bvalid, m_axi_bready);
   endtask
 
   task automatic dn_wline_send(input smie_ctx_t ctx, input logic [DATA_W-1:0] data,
@@ -324,14 +274,7 @@ module smie_dnport_utb
     wpath_dnport_wline.ctx   = ctx;
     wpath_dnport_wline.data  = data;
     wpath_dnport_wline.tag   = tag;
-    #1;
-    while (!dnport_wpath_wline_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    wpath_dnport_wline_valid = 1'b0;
+    handshake(wpath_dnport_wline_valid, dnport_wpath_wline_ready);
   endtask
 
   function automatic logic [TAG_W-1:0] dn_tag(input int unsigned seed);

@@ -9,12 +9,6 @@ module smie_ingress_tb;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_LINE = 3'd6;
 
-  typedef enum int {
-    READY_ALWAYS,
-    READY_RANDOM,
-    READY_NEVER
-  } ready_mode_e;
-
   typedef struct {
     logic [ID_W-1:0]   id;
     logic [DATA_W-1:0] data;
@@ -42,6 +36,8 @@ module smie_ingress_tb;
   int unsigned failed;
   int unsigned test_start;
   string test_name;
+
+  `include "smie_ingress_tb_common.svh"
 
   always #5 clk = ~clk;
 
@@ -176,25 +172,6 @@ module smie_ingress_tb;
   logic        [SLOT_W-1:0] bdone_slots        [$];
   smie_rsp_t                verified           [$];
 
-  // +stop_at_failure ends the run at the first failing check, for planted-fault runs
-  bit stop_at_failure = $test$plusargs("stop_at_failure");
-
-  function automatic void check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("FAIL cycle %0d: %s", cycle, what);
-      if (stop_at_failure) $fatal(1, "stopped at the first failing check");
-    end
-  endfunction
-
-  function automatic logic [DATA_W-1:0] pattern(input int unsigned seed);
-    logic [DATA_W-1:0] value;
-    for (int w = 0; w < DATA_W / 32; w++) begin
-      value[32*w+:32] = seed * 32'h9e37_79b9 + w * 32'h0101_0101 + 32'h5a5a_0000;
-    end
-    return value;
-  endfunction
-
   function automatic logic [ADDR_W-1:0] line_addr(input logic [LINE_W-1:0] line,
                                                   input int unsigned offset);
     return {line, LINE_OFFSET_W'(offset)};
@@ -205,14 +182,6 @@ module smie_ingress_tb;
     cycle <= cycle + 1;
     optable_ingress_time <= optable_ingress_time + 1'b1;
   end
-
-  function automatic logic ready_value(input ready_mode_e mode);
-    case (mode)
-      READY_ALWAYS: return 1'b1;
-      READY_RANDOM: return 1'($urandom_range(0, 1));
-      default:      return 1'b0;
-    endcase
-  endfunction
 
   always @(negedge clk) begin
     s_axi_rready              <= ready_value(r_ready_mode);
@@ -289,14 +258,7 @@ module smie_ingress_tb;
     s_axi_arsize  = SIZE_LINE;
     s_axi_arburst = BURST_INCR;
     s_axi_arvalid = 1'b1;
-    #1;
-    while (!s_axi_arready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    s_axi_arvalid = 1'b0;
+    handshake(s_axi_arvalid, s_axi_arready);
   endtask
 
   task automatic aw_send(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
@@ -309,14 +271,7 @@ module smie_ingress_tb;
     s_axi_awsize  = SIZE_LINE;
     s_axi_awburst = BURST_INCR;
     s_axi_awvalid = 1'b1;
-    #1;
-    while (!s_axi_awready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    s_axi_awvalid = 1'b0;
+    handshake(s_axi_awvalid, s_axi_awready);
   endtask
 
   task automatic w_send(input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb,
@@ -326,14 +281,7 @@ module smie_ingress_tb;
     s_axi_wstrb  = strb;
     s_axi_wlast  = last;
     s_axi_wvalid = 1'b1;
-    #1;
-    while (!s_axi_wready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(posedge clk);
-    #1;
-    s_axi_wvalid = 1'b0;
+    handshake(s_axi_wvalid, s_axi_wready);
   endtask
 
   task automatic write_send(input logic [ID_W-1:0] id, input logic [LINE_W-1:0] line,
@@ -378,10 +326,6 @@ module smie_ingress_tb;
     wpath_ingress_bref.counted = 1'b0;
     @(negedge clk);
     wpath_ingress_bref_valid = 1'b0;
-  endtask
-
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
   endtask
 
   task automatic wait_r(input int unsigned count);
@@ -479,26 +423,8 @@ module smie_ingress_tb;
       s_axi_awuser  = 6'd12;
       s_axi_awvalid = 1'b1;
       fork
-        begin
-          #1;
-          while (!s_axi_arready) begin
-            @(negedge clk);
-            #1;
-          end
-          @(posedge clk);
-          #1;
-          s_axi_arvalid = 1'b0;
-        end
-        begin
-          #1;
-          while (!s_axi_awready) begin
-            @(negedge clk);
-            #1;
-          end
-          @(posedge clk);
-          #1;
-          s_axi_awvalid = 1'b0;
-        end
+        handshake(s_axi_arvalid, s_axi_arready);
+        handshake(s_axi_awvalid, s_axi_awready);
       join
     end
   endtask
