@@ -282,23 +282,32 @@ module smie_crypto_tb;
     end
   end
 
-  // vector files
-  task automatic read_aes_file(string path, bit fips, ref aes_vector_t vectors[$]);
-    int          fd;
-    string       text;
-    aes_vector_t vector;
+  // vector files, one vector a line, with comment lines starting with #
+  function automatic bit read_lines(string path, ref string lines[$]);
+    int    fd;
+    string text;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       check(1'b0, $sformatf("cannot open %s", path));
-      return;
+      return 1'b0;
     end
     while ($fgets(
         text, fd
     ) > 0) begin
-      if (text.len() < 2 || text[0] == "#") begin
-        continue;
+      if (text.len() >= 2 && text[0] != "#") begin
+        lines.push_back(text);
       end
-      if ($sscanf(text, "%h %h %h", vector.key, vector.plain, vector.cipher) != 3) begin
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  task automatic read_aes_file(string path, bit fips, ref aes_vector_t vectors[$]);
+    string       lines  [$];
+    aes_vector_t vector;
+    if (!read_lines(path, lines)) return;
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%h %h %h", vector.key, vector.plain, vector.cipher) != 3) begin
         check(1'b0, $sformatf("bad line in %s", path));
         continue;
       end
@@ -310,27 +319,16 @@ module smie_crypto_tb;
       end
       vectors.push_back(vector);
     end
-    $fclose(fd);
     check(vectors.size() > 0, $sformatf("vectors in %s", path));
   endtask
 
   task automatic read_tag_file(string path);
-    int          fd;
-    string       text;
+    string       lines  [$];
     tag_vector_t vector;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      check(1'b0, $sformatf("cannot open %s", path));
-      return;
-    end
-    while ($fgets(
-        text, fd
-    ) > 0) begin
-      if (text.len() < 2 || text[0] == "#") begin
-        continue;
-      end
+    if (!read_lines(path, lines)) return;
+    foreach (lines[i]) begin
       if ($sscanf(
-              text,
+              lines[i],
               "%h %h %h %h %h %h",
               vector.k1,
               vector.k2,
@@ -344,7 +342,6 @@ module smie_crypto_tb;
       end
       tag_vectors.push_back(vector);
     end
-    $fclose(fd);
     check(tag_vectors.size() > 0, $sformatf("vectors in %s", path));
   endtask
 
