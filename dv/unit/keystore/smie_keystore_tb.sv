@@ -727,12 +727,17 @@ module smie_keystore_tb #(
     issue(KS_CMD_RELEASE, page, slot);
   endtask
 
-  task automatic finish_keyload(int page, int slot, string what, output longint unsigned at);
+  // a load or a release that ends after the last key use of its slot
+  task automatic finish_command(int page, int slot, string what, output longint unsigned at);
     smie_ks_status_e status;
     wait_done(page, status, at);
     check(status == KS_ST_OK, $sformatf("%s: status %s", what, status.name()));
     check(at > last_dec_cycle[slot], $sformatf("%s: done after the last key use", what));
     written(slot);
+  endtask
+
+  task automatic finish_keyload(int page, int slot, string what, output longint unsigned at);
+    finish_command(page, slot, what, at);
     model[slot].hold      = 1'b0;
     model[slot].key_valid = 1'b1;
     model[slot].gen++;
@@ -740,11 +745,7 @@ module smie_keystore_tb #(
   endtask
 
   task automatic finish_release(int page, int slot, string what, output longint unsigned at);
-    smie_ks_status_e status;
-    wait_done(page, status, at);
-    check(status == KS_ST_OK, $sformatf("%s: status %s", what, status.name()));
-    check(at > last_dec_cycle[slot], $sformatf("%s: done after the last key use", what));
-    written(slot);
+    finish_command(page, slot, what, at);
     model[slot].closing   = 1'b0;
     model[slot].bound     = 1'b0;
     model[slot].key_valid = 1'b0;

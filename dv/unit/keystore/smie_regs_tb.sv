@@ -370,23 +370,15 @@ module smie_regs_tb #(
         && (cmd.base == base[ADDR_W-1:LINE_OFFSET_W]) && (cmd.lines == lines);
   endfunction
 
-  task automatic expect_init(int page, int slot, logic [ADDR_W-1:0] base, logic [31:0] lines,
-                             string what);
-    if (init_seen.size() == 0) begin
-      check(0, $sformatf("%s: no init job handed over", what));
+  // the oldest job or command handed to the initializer or the scrubber
+  task automatic expect_range(ref smie_range_cmd_t seen[$], input string name, input int page,
+                              input int slot, input logic [ADDR_W-1:0] base,
+                              input logic [31:0] lines, input string what);
+    if (seen.size() == 0) begin
+      check(0, $sformatf("%s: no %s", what, name));
     end else begin
-      smie_range_cmd_t cmd = init_seen.pop_front();
-      check(range_is(cmd, page, slot, base, lines), $sformatf("%s: init job %p", what, cmd));
-    end
-  endtask
-
-  task automatic expect_scrub(int page, int slot, logic [ADDR_W-1:0] base, logic [31:0] lines,
-                              string what);
-    if (scrub_seen.size() == 0) begin
-      check(0, $sformatf("%s: no scrub command", what));
-    end else begin
-      smie_range_cmd_t cmd = scrub_seen.pop_front();
-      check(range_is(cmd, page, slot, base, lines), $sformatf("%s: scrub command %p", what, cmd));
+      smie_range_cmd_t cmd = seen.pop_front();
+      check(range_is(cmd, page, slot, base, lines), $sformatf("%s: %s %p", what, name, cmd));
     end
   endtask
 
@@ -419,7 +411,8 @@ module smie_regs_tb #(
     wr(3, REG_CMD, 32'(CMD_INIT_RANGE));
     repeat (20) @(negedge clk);
     expect_read(3, REG_CMD_STATUS, 32'h103, "init_range busy until done");
-    expect_init(3, 12, 40'hFF_FFFF_FFC0, 32'd1, "last line of the address space");
+    expect_range(init_seen, "init job", 3, 12, 40'hFF_FFFF_FFC0, 32'd1,
+                 "last line of the address space");
     init_done(3, STATUS_OK);
     poll(3, STATUS_OK, "init_range done");
 
@@ -434,8 +427,8 @@ module smie_regs_tb #(
     check(init_seen.size() == 0, "jobs wait for the initializer");
     init_ready = 1'b1;
     repeat (10) @(negedge clk);
-    expect_init(5, 13, 40'h00_0000_1000, 32'd65536, "first job");
-    expect_init(3, 12, 40'h04_0000_0000, 32'd7, "second job");
+    expect_range(init_seen, "init job", 5, 13, 40'h00_0000_1000, 32'd65536, "first job");
+    expect_range(init_seen, "init job", 3, 12, 40'h04_0000_0000, 32'd7, "second job");
     init_done(5, STATUS_NOT_BOUND);
     poll(5, STATUS_NOT_BOUND, "first job stopped by a release");
     expect_read(3, REG_CMD_STATUS, 32'h103, "second job still running");
@@ -460,8 +453,9 @@ module smie_regs_tb #(
     if (MINIMAL) begin
       check(scrub_seen.size() == 0, "no scrub command without the scrubber");
     end else begin
-      expect_scrub(3, 12, 40'hFF_FFFF_FF80, 32'd2, "region at the top");
-      expect_scrub(3, 30, 40'h00_0000_0000, 32'd0, "region removal");
+      expect_range(scrub_seen, "scrub command", 3, 12, 40'hFF_FFFF_FF80, 32'd2,
+                   "region at the top");
+      expect_range(scrub_seen, "scrub command", 3, 30, 40'h00_0000_0000, 32'd0, "region removal");
     end
 
     // correct
