@@ -457,32 +457,24 @@ begin
   endfor;
 end;
 
+-- a job request enters the search's register where it has one, else the maintenance register
+procedure load_request(k: kind_t; j: job_t);
+begin
+  if SEARCH_REG then
+    search_reg.valid := true;
+    search_reg.kind := k;
+    search_reg.job := j;
+  else
+    maint_reg.valid := true;
+    maint_reg.kind := k;
+    maint_reg.job := j;
+  endif;
+end;
+
 procedure retire(o: op_t);
 begin
+  undefine ops[o];
   ops[o].state := OP_RETIRED;
-  undefine ops[o].kind;
-  undefine ops[o].src;
-  undefine ops[o].line;
-  undefine ops[o].slot;
-  undefine ops[o].id;
-  undefine ops[o].seq;
-  undefine ops[o].job;
-  undefine ops[o].hazard;
-  undefine ops[o].id_pred;
-  undefine ops[o].id_at_append;
-  undefine ops[o].list;
-  undefine ops[o].rank;
-  undefine ops[o].refuse_mark;
-  undefine ops[o].merge_epoch;
-  undefine ops[o].merged_closing;
-  undefine ops[o].refused;
-  undefine ops[o].gen;
-  undefine ops[o].epoch;
-  undefine ops[o].dn;
-  undefine ops[o].up;
-  undefine ops[o].resp;
-  undefine ops[o].data;
-  undefine ops[o].key_held;
 end;
 
 -- completion frees the entry and clears the hazard wait of its successor
@@ -604,35 +596,12 @@ end;
 startstate
 begin
   for o: op_t do
+    undefine ops[o];
     ops[o].state := OP_IDLE;
-    undefine ops[o].kind;
-    undefine ops[o].src;
-    undefine ops[o].line;
-    undefine ops[o].slot;
-    undefine ops[o].id;
-    undefine ops[o].seq;
-    undefine ops[o].job;
-    undefine ops[o].hazard;
-    undefine ops[o].id_pred;
-    undefine ops[o].id_at_append;
-    undefine ops[o].list;
-    undefine ops[o].rank;
-    undefine ops[o].refuse_mark;
-    undefine ops[o].merge_epoch;
-    undefine ops[o].merged_closing;
-    undefine ops[o].refused;
-    undefine ops[o].gen;
-    undefine ops[o].epoch;
-    undefine ops[o].dn;
-    undefine ops[o].up;
-    undefine ops[o].resp;
-    undefine ops[o].data;
-    undefine ops[o].key_held;
   endfor;
   for i: pick_index_t do
+    undefine picks[i];
     picks[i].valid := false;
-    undefine picks[i].list;
-    undefine picks[i].refuse;
   endfor;
   for p: port_t do
     issued[p] := 0;
@@ -687,12 +656,10 @@ begin
     undefine jobs[j].data;
     undefine jobs[j].result;
   endfor;
+  undefine search_reg;
   search_reg.valid := false;
-  undefine search_reg.kind;
-  undefine search_reg.job;
+  undefine maint_reg;
   maint_reg.valid := false;
-  undefine maint_reg.kind;
-  undefine maint_reg.job;
 end;
 
 -- arrival at a port, merged at once
@@ -759,9 +726,8 @@ begin
       picks[i] := picks[i + 1];
     endif;
   endfor;
+  undefine picks[MAX_PICKS - 1];
   picks[MAX_PICKS - 1].valid := false;
-  undefine picks[MAX_PICKS - 1].list;
-  undefine picks[MAX_PICKS - 1].refuse;
 
   head := entry_at(lst, 0);
   if head = 0 then
@@ -1086,15 +1052,7 @@ ruleset j: job_t do
     !slots[jobs[j].slot].closing & !jobs[j].raw_fly & !jobs[j].wb_fly
   ==>
   begin
-    if SEARCH_REG then
-      search_reg.valid := true;
-      search_reg.kind := K_RAW;
-      search_reg.job := j;
-    else
-      maint_reg.valid := true;
-      maint_reg.kind := K_RAW;
-      maint_reg.job := j;
-    endif;
+    load_request(K_RAW, j);
     jobs[j].raw_fly := true;
     jobs[j].state := JOB_RAW_WAIT;
   end;
@@ -1118,15 +1076,7 @@ ruleset j: job_t do
     !slots[jobs[j].slot].closing & !jobs[j].stale
   ==>
   begin
-    if SEARCH_REG then
-      search_reg.valid := true;
-      search_reg.kind := K_WBACK;
-      search_reg.job := j;
-    else
-      maint_reg.valid := true;
-      maint_reg.kind := K_WBACK;
-      maint_reg.job := j;
-    endif;
+    load_request(K_WBACK, j);
     jobs[j].wb_fly := true;
     jobs[j].state := JOB_WB_WAIT;
   end;
@@ -1137,9 +1087,8 @@ rule "maintenance register"
 ==>
 begin
   maint_reg := search_reg;
+  undefine search_reg;
   search_reg.valid := false;
-  undefine search_reg.kind;
-  undefine search_reg.job;
 end;
 
 rule "maintenance merge"
@@ -1161,9 +1110,8 @@ begin
   if maint_reg.kind = K_WBACK then
     ops[o].data := jobs[j].data;
   endif;
+  undefine maint_reg;
   maint_reg.valid := false;
-  undefine maint_reg.kind;
-  undefine maint_reg.job;
 end;
 
 rule "quiescent"

@@ -257,19 +257,8 @@ end;
 
 procedure clear_entry(f: entry_t);
 begin
+  undefine entries[f];
   entries[f].valid := false;
-  undefine entries[f].seq;
-  undefine entries[f].state;
-  undefine entries[f].queue;
-  undefine entries[f].hazard_wait;
-  undefine entries[f].hazard_ptr;
-  undefine entries[f].tail;
-  undefine entries[f].id_wait;
-  undefine entries[f].id_ptr;
-  undefine entries[f].id_at_append;
-  undefine entries[f].id_tail;
-  undefine entries[f].next;
-  undefine entries[f].refuse_mark;
 end;
 
 -- append to the tail of the entry's queue, and release id successors parked on the append
@@ -327,28 +316,18 @@ begin
   for s: src_t do
     arrivals[s] := 0;
   endfor;
+  undefine merge_s1;
   merge_s1.valid := false;
-  undefine merge_s1.seq;
-  undefine merge_s1.entry;
-  undefine merge_s1.hazard_valid;
-  undefine merge_s1.hazard_ptr;
-  undefine merge_s1.id_valid;
-  undefine merge_s1.id_ptr;
+  undefine pick_q;
   pick_q.valid := false;
-  undefine pick_q.queue;
-  undefine pick_q.refuse;
+  undefine grant_g1;
   grant_g1.valid := false;
-  undefine grant_g1.entry;
-  undefine grant_g1.queue;
-  undefine grant_g1.refuse;
+  undefine grant_q;
   grant_q.valid := false;
-  undefine grant_q.entry;
-  undefine grant_q.queue;
-  undefine grant_q.refuse;
+  undefine wake_w1;
   wake_w1.valid := false;
-  undefine wake_w1.entry;
+  undefine wake_w2;
   wake_w2.valid := false;
-  undefine wake_w2.entry;
 
   for sl: slot_t do
     slots[sl].bound := true;
@@ -365,17 +344,8 @@ begin
   cmds_done := 0;
 
   for q: seq_t do
+    undefine ops[q];
     ops[q].state := OPS_NONE;
-    undefine ops[q].kind;
-    undefine ops[q].src;
-    undefine ops[q].slot;
-    undefine ops[q].line;
-    undefine ops[q].merge_epoch;
-    undefine ops[q].merged_closing;
-    undefine ops[q].refused;
-    undefine ops[q].gen;
-    undefine ops[q].epoch;
-    undefine ops[q].key_held;
   endfor;
   merge_count := 0;
   clear_inputs();
@@ -427,8 +397,8 @@ rule "no drain"
   !exists f: entry_t do entries[f].valid & entries[f].state = ES_PENDING end
 ==>
 begin
+  undefine in_drain;
   in_drain.valid := false;
-  undefine in_drain.entry;
   phase := PH_COMPLETE;
 end;
 
@@ -452,9 +422,8 @@ rule "no pick"
   !exists q2: queue_t do arb_count[q2] > 0 & refuse_queue(q2) end
 ==>
 begin
+  undefine in_pick;
   in_pick.valid := false;
-  undefine in_pick.queue;
-  undefine in_pick.refuse;
 end;
 
 -- inputs 2: completions from the read return, the write response and the write path
@@ -787,13 +756,8 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
         merge_s1.id_ptr := ip;
       endif;
     else
+      undefine merge_s1;
       merge_s1.valid := false;
-      undefine merge_s1.seq;
-      undefine merge_s1.entry;
-      undefine merge_s1.hazard_valid;
-      undefine merge_s1.hazard_ptr;
-      undefine merge_s1.id_valid;
-      undefine merge_s1.id_ptr;
     endif;
 
     -- grant registers
@@ -803,10 +767,8 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       grant_g1.queue := pick_q.queue;
       grant_g1.refuse := pick_q.refuse;
     else
+      undefine grant_g1;
       grant_g1.valid := false;
-      undefine grant_g1.entry;
-      undefine grant_g1.queue;
-      undefine grant_g1.refuse;
     endif;
     grant_q := old_g1;
 
