@@ -34,7 +34,9 @@ DV_TESTS := model_vectors:1 \
   top_release_rebind_now:161 top_write_cap_b:162 top_search_wback_keyload:163 \
   top_search_wback_b_held:164 \
   top_reg_map:170 top_page_isolation:171 top_reset_state:172 top_keyload_queued:173 \
-  top_dn_resp_codes:174 top_search_stale_sources:175 top_refuse_mark:176
+  top_dn_resp_codes:174 top_search_stale_sources:175 top_refuse_mark:176 \
+  top_axi_bursts:190 top_axi_fields:191 top_axi_trackers:192 top_axi_id_order:193 \
+  top_axi_backpressure:194 top_search_lanes:195 top_key_staging:196
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \

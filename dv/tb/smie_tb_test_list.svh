@@ -420,6 +420,34 @@ class smie_tests;
         smie_search_stale_sources_test t = new(name);
         return t;
       end
+      "top_axi_bursts": begin
+        smie_axi_bursts_test t = new(name);
+        return t;
+      end
+      "top_axi_fields": begin
+        smie_axi_fields_test t = new(name);
+        return t;
+      end
+      "top_axi_trackers": begin
+        smie_axi_trackers_test t = new(name);
+        return t;
+      end
+      "top_axi_id_order": begin
+        smie_axi_id_order_test t = new(name);
+        return t;
+      end
+      "top_axi_backpressure": begin
+        smie_axi_backpressure_test t = new(name);
+        return t;
+      end
+      "top_key_staging": begin
+        smie_key_staging_test t = new(name);
+        return t;
+      end
+      "top_search_lanes": begin
+        smie_search_lanes_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
