@@ -189,6 +189,71 @@ same names in ``doc/ordering.rst``. Cases M9, P7 and P8 are tested by
 ``top_model_p5`` and the op table unit tests ``p7_consecutive`` and
 ``p8_same_id_burst``.
 
+Upstream protocol
+~~~~~~~~~~~~~~~~~
+
+The tests below run a port monitor beside the scoreboard. In every cycle it
+checks on each upstream port that an offered R or B stays unchanged until its
+handshake, that no AR is taken while 32 reads of the port are open and no AW
+while 16 writes are open, and that no W beat is taken before its AW, an AW of
+the same cycle counting first. A request is open from its address handshake to
+the handshake of its last response beat. Downstream it checks that AR, AW and W
+stay unchanged until they are taken and carry one beat of 64 bytes, INCR, every
+strobe and WLAST. In ``top_axi_trackers`` the monitor also requires ARREADY and
+AWREADY whenever the port has a free tracker, so a tracker freed by a response
+must be taken in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_axi_bursts``
+     - Read bursts of 2 to 256 beats, with every AxSIZE and AxBURST and
+       unaligned addresses, between single reads of their ID, and write bursts
+       of 2 to 256 beats, with RREADY at 50%. Every burst is answered SLVERR, a
+       read burst with AxLEN+1 beats of zero data and RUSER 0 and nothing else
+       of the port between them, and no burst line reaches the memory. Bursts
+       of an unbound slot are answered the same way. A read burst and a write
+       burst behind slow requests of their ID are answered after them and
+       before the next request of the ID. The W beats of one write burst wait
+       400 cycles for its AW, and bursts between a write and a read of one line
+       change nothing
+   * - ``top_axi_fields``
+     - Writes and reads with each of the eight AxSIZE and four AxBURST values
+       and with unaligned addresses, on slots 0 and 63, on the first and last
+       lines of the address space and on lines above 4 GB. Partial writes with
+       each single-byte strobe, all strobes but one, none, alternating, halves
+       and scattered patterns, some with a narrow size and an unaligned
+       address, each followed by a read of its line. Every request is answered
+       OKAY, a partial write reads and writes its line once and a full write
+       only writes it
+   * - ``top_axi_trackers``
+     - A port with RREADY low takes exactly 32 of 36 reads, and each R taken
+       lets exactly one more read in. The same for 16 of 20 writes with BREADY
+       low, whose lines reach the memory meanwhile and read back from another
+       port. 16 writes whose W is withheld for 1,500 cycles hold the write
+       trackers without arriving, while reads of the port go on. Read bursts
+       of 4 beats hold their trackers until their last beat, and write bursts
+       take every W beat and a write tracker each
+   * - ``top_axi_id_order``
+     - On every port, reads of one ID with a read held 800 cycles at the
+       memory, a refusal, a failing line and a passing line are answered in
+       that order, and a read of another ID is answered first. The same for
+       writes with a slow partial write, a refusal, a full write and a failing
+       partial write, and for reads of IDs 0 and 255. A write overtakes a held
+       read of its own ID. Then 120 requests per port on three IDs mix these
+       outcomes with a memory jitter of 200 cycles, and each ID is answered in
+       order
+   * - ``top_axi_backpressure``
+     - 250 requests per port, 45% of them writes with the AW or the W delayed,
+       while the masters' RREADY and BREADY rates change between 0 and 100%
+       every 150 to 350 cycles. Each port must see held R and B and W waiting
+       for its AW. Then port 1 holds 32 reads and 16 writes with both ready
+       signals low, and the other ports finish 100 requests each, among them a
+       read of the line of a write whose B port 1 holds
+
 Targets
 -------
 
@@ -527,6 +592,17 @@ model.
        of the first job, granted while the second searches, makes the second
        STALE. ``correct`` during a release of its slot is BAD_ARG and leaves the
        page's result as it was, and NOT_OWNER after the release
+   * - ``top_search_lanes``
+     - Jobs of limit 1 on one flip of data bit 7, 8, 63, 64, 255, 256, 383 or
+       384 or of tag bit 0, 7, 8, 31, 32 or 56 end FIXED. More flips than the
+       limit end NONE: data bits 127 and 128, tag bits 0 and 63, three data
+       bits, three tag bits, a data bit with two tag bits and two data bits
+       with a tag bit at limit 1, and two tag bits, one data bit or one tag bit
+       at limit 0. Jobs on line 0, the last line of the address space and two
+       lines above 4 GB. A result of limit 1 comes no earlier than 513 cycles
+       after the raw line returned, because every mask is tested and the
+       engine tests at most one per cycle. Fixed lines then read clean and
+       take a partial write, and the others still fail with READ records
 
 The stale tests make the outcome certain rather than leaving it to the rule
 that a write during RUNNING may fall on either side of the write-back. The write
@@ -977,6 +1053,13 @@ its AW and that no port is ready in reset.
        are ignored. ``irq``, ``IRQ_STATUS`` and the registers of the last
        popped record follow each page's own queue and enable. Default and
        minimal builds
+   * - ``top_key_staging``
+     - Staged keys are cleared by a SLOT_BIND on the host page, by a SLOT_BIND
+       refused on page 3 and by a SLOT_RELEASE refused and one completed on
+       page 3, so that a KEY_LOAD without new staging loads zero keys.
+       FAULT_POP, PORT_WEIGHT, opcode 0, INIT_RANGE and CORRECT on page 3 leave
+       them staged. The landed tag of a line written after each load shows
+       the keys
 
 Records filed in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1403,7 +1486,7 @@ The counters change no result of a top-level test or of the unit testbenches
 other than the search. Verilator draws the random initial value of each
 variable from a hash of its name, so the values do not depend on what else a
 build holds, and the testbenches carry no counters. This was compared when the
-suite had 97 top-level runs, and has not been repeated on the 132 runs of the
+suite had 97 top-level runs, and has not been repeated on the 139 runs of the
 current suite. The logs of those 97 runs and of the crypto, key store, ingress,
 op table and write path testbenches were the same with and without counters,
 figures included. The search testbench draws its random numbers in another
