@@ -358,11 +358,19 @@ level of the job recorded for the slot) is set. It is a normal candidate when
 its slot is usable and without a key-load hold, its cap and credits have room as
 registered, and (for a write-back list) the stale bit is clear. The leaf takes a
 refusal first and otherwise turns round robin over its normal classes. The group
-then chooses a slot among its eight: a refusal first in round-robin order,
-otherwise a slot with a positive deficit, otherwise any, in round-robin order.
-a1 chooses among the eight group candidates of a source in the same order. A
-candidate carries its list, the list count saturated at 7, and whether its
-source had a slot with a positive deficit.
+then chooses a slot among its eight in round-robin order within the first
+nonempty tier of these:
+
+1. slots with a refusal,
+2. slots with a positive deficit,
+3. slots whose deficit would be positive after a refill (above minus the slot's
+   quantum),
+4. any slot with a normal candidate.
+
+a1 chooses among the eight group candidates of a source by the same tiers. A
+candidate carries its list, the list count saturated at 7, whether its source
+had a slot with a positive deficit, whether it had one that a refill would make
+positive, and whether it was the only normal candidate of its source.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -382,10 +390,20 @@ goes first in round-robin order. When no eligible requester is positive but a
 requester with a candidate still is, the pick is made among the eligible ones
 without a refill, so that a candidate that misses a check for a cycle keeps
 its share. Otherwise every requester is refilled by its quantum, a requester
-without a candidate keeps only its debt, and the pick is made among all
-eligible ones. A source offers its refusals
-ahead of its normal candidates, so the refusals of one source wait only for
-that source's turn.
+without a candidate keeps only its debt, and the pick goes to an eligible
+requester that is positive after the refill, in round-robin order, or to any
+eligible one when none is. The refill pick must respect the refilled deficits,
+because a requester whose charge exceeds its quantum (a weight-1 source of
+partial writes) would otherwise take the refill picks in turn with the others
+and run into debt that it never repays, and would receive more than its share
+while the others receive less. A source offers its refusals ahead of its
+normal candidates, so the refusals of one source wait only for that source's
+turn.
+
+A pick made while no other requester has a candidate is charged only down to
+zero, and a deficit that is already negative keeps its value. Nothing is owed
+to the others while they have no work, so a source that sends partial writes
+alone carries no debt into the time when the others return.
 
 a2 checks every candidate exactly. The list count minus the picks of the same
 list made in the last three cycles must be above zero. A normal candidate also
@@ -414,8 +432,10 @@ operation. A normal pick needs all of these:
 
 The slot deficits of a source are charged the MAC cost of a normal pick when
 ``pick_q`` is valid, and all slots of the source are refilled at a pick whose
-source had no slot with a positive deficit. They reach a0 in the cycle after
-``pick_q``, so the slot choice can lag the charge by up to three picks, which
+source had no slot with a positive deficit. A pick whose slot was the only
+normal candidate of its source is charged only down to zero, like a requester
+alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
+slot choice can lag the charge by up to three picks, which
 stays within the one quantum that a balance may carry. A source or slot that
 has run dry loses its positive balance at the next refill and keeps any debt
 less one quantum.

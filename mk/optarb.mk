@@ -58,3 +58,8 @@ test-optarb-list:
 	  sed -n "/test_names = (name == \"all\")/,/^ *:/p" dv/unit/optarb/smie_optarb_tb.sv | \
 	    grep -o '"[a-z0-9_]*"' | tr -d '"' | grep -vx all | sed "s/$$/ $$seed/"; \
 	done
+
+# cycle model of the arbiter's shares, run outside CI
+.PHONY: arb-share
+arb-share:
+	@python3 dv/unit/optarb/smie_arb_share.py $(if $(ARB_CASE),--case $(ARB_CASE))
