@@ -370,7 +370,9 @@ nonempty tier of these:
 a1 chooses among the eight group candidates of a source by the same tiers. A
 candidate carries its list, the list count saturated at 7, whether its source
 had a slot with a positive deficit, whether it had one that a refill would make
-positive, and whether it was the only normal candidate of its source.
+positive, and whether it was the only normal candidate of its source. a2 does
+not use the second of these, because it tiers its own pick on the requester
+deficits.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -401,9 +403,11 @@ normal candidates, so the refusals of one source wait only for that source's
 turn.
 
 A pick made while no other requester has a candidate is charged only down to
-zero, and a deficit that is already negative keeps its value. Nothing is owed
-to the others while they have no work, so a source that sends partial writes
-alone carries no debt into the time when the others return.
+zero, and a deficit that is already negative keeps its value. A source has a
+candidate when its a1 register holds one, normal or refusal, and the refusal
+list when its count is above zero. Nothing is owed to the others while they
+have no work, so a source that sends partial writes alone carries no debt into
+the time when the others return.
 
 a2 checks every candidate exactly. The list count minus the picks of the same
 list made in the last three cycles must be above zero. A normal candidate also
@@ -440,6 +444,24 @@ stays within the one quantum that a balance may carry. A source or slot that
 has run dry loses its positive balance at the next refill and keeps any debt
 less one quantum.
 
+Deficits are 10-bit signed registers. A deficit at or below -256 is not
+charged, so debt stops growing there. The bounds below hold for every requester
+and slot deficit and are asserted in ``smie_arb_chk`` and
+``smie_arb_group_chk``.
+
+- A deficit never falls below -257, the largest MAC cost charged at -255.
+- A deficit rises only at a refill, and then to at most one quantum of the
+  weight in force.
+- A pick made alone leaves the deficit at or above the lower of zero and its
+  value before the pick.
+- In a2, a pick of a positive requester, or at a refill of one that the refill
+  makes positive, leaves a deficit of at least -1.
+
+Deeper debt comes only from a pick made while a requester with credit holds
+the refill back, or from a refill pick when no eligible requester becomes
+positive. The slot choice has no bound of the last kind, because it sees the
+slot deficits up to three picks late.
+
 The meter gains one token per cycle up to a cap of 2. Any head is eligible
 while the meter holds at least one token, and the full cost is subtracted at the
 pick, so the count can reach -1. A partial write therefore competes on equal
@@ -460,13 +482,13 @@ report gives only the worst path into each unit.
      - Levels
    * - a0
      - Count nonzero, eligibility, class turn, tiered eight-way round robin, candidate select
-     - 26
+     - 27
    * - a1
      - Tiered eight-way round robin, candidate select
-     - 18
+     - 19
    * - a2
-     - Cap compare and slot select, count against three picks, six-way deficit round robin, pick select
-     - 28
+     - Cap compare and slot select, count against three picks, tiered six-way deficit round robin, pick select
+     - 29
    * - m0
      - Line compare (34 bits), tail and forward masks, 256-way encode
      - 20

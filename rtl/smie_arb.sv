@@ -47,8 +47,6 @@ module smie_arb
   localparam int unsigned CREDIT_W = 8;
   localparam int unsigned AR_FIFO_DEPTH = 16;
   localparam int unsigned WTAG_FIFO_DEPTH = 16;
-  localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 2));
   localparam int unsigned METER_W = 3;
   localparam logic signed [METER_W-1:0] METER_CAP = 3'sd2;
   localparam int unsigned HISTORY = 3;
@@ -58,6 +56,7 @@ module smie_arb
     logic       refuse;
     smie_list_t list;
     logic       refill;
+    logic       alone_slot;
     logic [1:0] cost;
     logic       capped;
     logic       cap_write;
@@ -106,33 +105,19 @@ module smie_arb
   logic           [    NUM_REQS-1:0]                 req_eligible_a2;
   logic           [    NUM_REQS-1:0]                 req_backlog_a2;
   logic           [    NUM_REQS-1:0]                 req_positive_a2;
+  logic           [    NUM_REQS-1:0]                 req_ready_a2;
   logic           [    NUM_REQS-1:0]                 req_first_a2;
   logic           [    NUM_REQS-1:0]                 req_ptr_mask_q;
   logic           [    NUM_REQS-1:0][  WEIGHT_W-1:0] req_weight;
   logic                                              req_refill_a2;
   logic                                              req_any_positive_a2;
   logic                                              req_held_back_a2;
+  logic                                              req_ready_tier_a2;
+  logic                                              req_alone_a2;
   logic signed    [   DEFICIT_W-1:0]                 req_deficit_q       [NUM_REQS];
 
   function automatic logic op_needs_wtag(smie_op_kind_e kind);
     return kind inside {OP_WRITE, OP_INIT, OP_WBACK};
-  endfunction
-
-  function automatic logic [DEFICIT_W-1:0] quantum(logic [WEIGHT_W-1:0] weight);
-    return (weight == '0) ? DEFICIT_W'(1) : DEFICIT_W'(weight);
-  endfunction
-
-  function automatic logic signed [DEFICIT_W-1:0] refill(
-      logic signed [DEFICIT_W-1:0] deficit, logic [WEIGHT_W-1:0] weight, logic backlog);
-    logic signed [DEFICIT_W-1:0] sum;
-    sum = deficit + $signed(quantum(weight));
-    if (!backlog) begin
-      return (sum > 0) ? '0 : sum;
-    end else if (deficit > 0) begin
-      return $signed(quantum(weight));
-    end else begin
-      return sum;
-    end
   endfunction
 
   function automatic logic [NUM_REQS-1:0] lowest_req(logic [NUM_REQS-1:0] vec);
@@ -169,6 +154,7 @@ module smie_arb
           .pick_refuse_q           (pick_q.refuse),
           .pick_list_q             (pick_q.list),
           .pick_refill_q           (pick_q.refill),
+          .pick_alone_q            (pick_q.alone_slot),
           .pick_cost_q             (pick_q.cost),
           .slot_usable             (keystore_arb_slot_usable[g*GROUP_SLOTS+:GROUP_SLOTS]),
           .slot_hold               (keystore_arb_slot_hold[g*GROUP_SLOTS+:GROUP_SLOTS]),
@@ -244,7 +230,10 @@ module smie_arb
   // a2, exact checks of every source candidate
   always_comb begin
     for (int s = 0; s < NUM_SRCS; s++) begin
+      // a2 tiers its refill pick on its own requester deficits, not on the ready bit
+      /* verilator lint_off UNUSEDSIGNAL */
       smie_arb_cand_t cand;
+      /* verilator lint_on UNUSEDSIGNAL */
       smie_op_kind_e kind;
       logic [SLOT_W-1:0] slot;
       logic [1:0] in_flight;
@@ -271,6 +260,7 @@ module smie_arb
       req_info_a2[s].needs_wq = op_needs_wq(kind);
       req_info_a2[s].needs_wtag = op_needs_wtag(kind);
       req_info_a2[s].refill = !cand.positive;
+      req_info_a2[s].alone_slot = cand.alone;
       in_flight = 2'(same_list(pick_q.valid, pick_q.list, req_info_a2[s].list)) +
           2'(same_list(pick_history_q[0].valid, pick_history_q[0].list, req_info_a2[s].list)) +
           2'(same_list(pick_history_q[1].valid, pick_history_q[1].list, req_info_a2[s].list));
@@ -307,8 +297,9 @@ module smie_arb
   // six-way deficit round robin, refusals charged one slot
   always_comb begin
     for (int i = 0; i < NUM_REQS; i++) begin
-      req_positive_a2[i] = req_deficit_q[i] > 0;
       req_weight[i] = (i == REQ_REFUSE) ? WEIGHT_W'(1) : regs_arb_src_weight[i];
+      req_positive_a2[i] = req_deficit_q[i] > 0;
+      req_ready_a2[i] = refill_positive(req_deficit_q[i], req_weight[i]);
     end
   end
 
@@ -317,11 +308,20 @@ module smie_arb
   assign req_any_positive_a2 = |(req_eligible_a2 & req_positive_a2);
   assign req_held_back_a2 = |(req_backlog_a2 & req_positive_a2);
   assign req_refill_a2 = !req_any_positive_a2 && !req_held_back_a2;
-  assign req_first_a2 = req_any_positive_a2 ? rotate_req(
-      req_eligible_a2 & req_positive_a2, req_ptr_mask_q
-  ) : rotate_req(
-      req_eligible_a2, req_ptr_mask_q
-  );
+
+  // At a refill the pick goes first to a requester that the refill makes positive, so that a
+  // requester charged more than its quantum per pick does not run into lasting debt.
+  assign req_ready_tier_a2 = !req_held_back_a2 && |(req_eligible_a2 & req_ready_a2);
+
+  always_comb begin
+    if (req_any_positive_a2) begin
+      req_first_a2 = rotate_req(req_eligible_a2 & req_positive_a2, req_ptr_mask_q);
+    end else if (req_ready_tier_a2) begin
+      req_first_a2 = rotate_req(req_eligible_a2 & req_ready_a2, req_ptr_mask_q);
+    end else begin
+      req_first_a2 = rotate_req(req_eligible_a2, req_ptr_mask_q);
+    end
+  end
 
   always_comb begin
     pick_d = '0;
@@ -335,6 +335,7 @@ module smie_arb
       pick_d.needs_wq   = 1'b0;
       pick_d.needs_wtag = 1'b0;
       pick_d.refill     = 1'b0;
+      pick_d.alone_slot = 1'b0;
     end
   end
 
@@ -352,12 +353,14 @@ module smie_arb
     end
   end
 
-  assign arb_optable_pick_valid  = pick_q.valid;
-  assign arb_optable_pick_list   = pick_q.list;
-  assign arb_optable_pick_slot   = pick_q.list.slot;
+  assign arb_optable_pick_valid = pick_q.valid;
+  assign arb_optable_pick_list = pick_q.list;
+  assign arb_optable_pick_slot = pick_q.list.slot;
   assign arb_optable_pick_refuse = pick_q.refuse;
 
   // requester deficits, charged at the pick
+  assign req_alone_a2 = (req_backlog_a2 & (req_backlog_a2 - 1'b1)) == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_deficit_q <= '{default: '0};
@@ -365,9 +368,9 @@ module smie_arb
       for (int i = 0; i < NUM_REQS; i++) begin
         logic signed [DEFICIT_W-1:0] charged;
         charged = req_deficit_q[i];
-        if (req_first_a2[i] && (charged > DEFICIT_FLOOR)) begin
-          charged = charged -
-              $signed(DEFICIT_W'(req_info_a2[i].refuse ? 2'd1 : req_info_a2[i].cost));
+        if (req_first_a2[i]) begin
+          charged = charge(req_deficit_q[i], req_info_a2[i].refuse ? 2'd1 : req_info_a2[i].cost,
+                           req_alone_a2);
         end
         if (|req_eligible_a2 && req_refill_a2) begin
           req_deficit_q[i] <= refill(charged, req_weight[i], req_backlog_a2[i]);

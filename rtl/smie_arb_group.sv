@@ -18,6 +18,7 @@ module smie_arb_group
     input logic             pick_refuse_q,
     input smie_list_t       pick_list_q,
     input logic             pick_refill_q,
+    input logic             pick_alone_q,
     input logic       [1:0] pick_cost_q,
 
     // slots of the group
@@ -36,9 +37,6 @@ module smie_arb_group
     output smie_arb_cand_t group_cand_a1_q
 );
 
-  localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 2));
-
   logic           [LIST_COUNT_W-1:0] list_count_q      [GROUP_SLOTS] [NUM_CLASSES];
   logic signed    [   DEFICIT_W-1:0] slot_deficit_q    [GROUP_SLOTS];
   logic           [ NUM_CLASSES-1:0] class_turn_q      [GROUP_SLOTS];
@@ -54,9 +52,11 @@ module smie_arb_group
   logic           [ GROUP_SLOTS-1:0] leaf_normal;
   logic           [ GROUP_SLOTS-1:0] leaf_backlog;
   logic           [ GROUP_SLOTS-1:0] slot_positive;
+  logic           [ GROUP_SLOTS-1:0] slot_ready;
   logic           [ GROUP_SLOTS-1:0] refuse_first;
   logic           [ GROUP_SLOTS-1:0] normal_first;
   logic                              any_positive;
+  logic                              any_ready;
   smie_arb_cand_t                    cand_a0;
   logic                              pick_here;
   logic                              refill_here;
@@ -104,24 +104,6 @@ module smie_arb_group
       end
     end
     return index;
-  endfunction
-
-  function automatic logic [DEFICIT_W-1:0] quantum(logic [WEIGHT_W-1:0] weight);
-    return (weight == '0) ? DEFICIT_W'(1) : DEFICIT_W'(weight);
-  endfunction
-
-  // credit is kept up to one quantum and an idle slot keeps only debt
-  function automatic logic signed [DEFICIT_W-1:0] refill(
-      logic signed [DEFICIT_W-1:0] deficit, logic [WEIGHT_W-1:0] weight, logic backlog);
-    logic signed [DEFICIT_W-1:0] sum;
-    sum = deficit + $signed(quantum(weight));
-    if (!backlog) begin
-      return (sum > 0) ? '0 : sum;
-    end else if (deficit > 0) begin
-      return $signed(quantum(weight));
-    end else begin
-      return sum;
-    end
   endfunction
 
   function automatic logic list_here(smie_list_t list, logic [GROUP_SLOT_W-1:0] slot_index,
@@ -189,17 +171,24 @@ module smie_arb_group
       leaf_normal[j] = |class_normal[j];
       leaf_backlog[j] = |class_nonempty[j];
       slot_positive[j] = slot_deficit_q[j] > 0;
+      slot_ready[j] = refill_positive(slot_deficit_q[j], slot_weight[j]);
     end
   end
 
-  // group choice, refusals first, then positive deficits
+  // group choice, refusals first, then positive deficits, then positive after a refill
   assign refuse_first = rotate_slot(leaf_refuse, refuse_ptr_mask_q);
   assign any_positive = |(leaf_normal & slot_positive);
-  assign normal_first = any_positive ? rotate_slot(
-      leaf_normal & slot_positive, normal_ptr_mask_q
-  ) : rotate_slot(
-      leaf_normal, normal_ptr_mask_q
-  );
+  assign any_ready = |(leaf_normal & slot_ready);
+
+  always_comb begin
+    if (any_positive) begin
+      normal_first = rotate_slot(leaf_normal & slot_positive, normal_ptr_mask_q);
+    end else if (any_ready) begin
+      normal_first = rotate_slot(leaf_normal & slot_ready, normal_ptr_mask_q);
+    end else begin
+      normal_first = rotate_slot(leaf_normal, normal_ptr_mask_q);
+    end
+  end
 
   always_comb begin
     logic [GROUP_SLOT_W-1:0] index;
@@ -220,6 +209,8 @@ module smie_arb_group
       end
       cand_a0.valid = |leaf_normal;
       cand_a0.positive = any_positive;
+      cand_a0.ready = any_ready;
+      cand_a0.alone = (leaf_normal & (leaf_normal - 1'b1)) == '0;
     end
     cand_a0.class_index = encode_class(class_onehot);
     cand_a0.slot = {group_index, index};
@@ -273,9 +264,8 @@ module smie_arb_group
       for (int j = 0; j < GROUP_SLOTS; j++) begin
         logic signed [DEFICIT_W-1:0] charged;
         charged = slot_deficit_q[j];
-        if (pick_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j)) &&
-            (charged > DEFICIT_FLOOR)) begin
-          charged = charged - $signed(DEFICIT_W'(pick_cost_q));
+        if (pick_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j))) begin
+          charged = charge(slot_deficit_q[j], pick_cost_q, pick_alone_q);
         end
         if (refill_here) begin
           slot_deficit_q[j] <= refill(charged, slot_weight[j], leaf_backlog[j]);

@@ -12,11 +12,13 @@ module smie_arb_source
   logic           [NUM_GROUPS-1:0] group_refuse;
   logic           [NUM_GROUPS-1:0] group_normal;
   logic           [NUM_GROUPS-1:0] group_positive;
+  logic           [NUM_GROUPS-1:0] group_ready;
   logic           [NUM_GROUPS-1:0] refuse_first;
   logic           [NUM_GROUPS-1:0] normal_first;
   logic           [NUM_GROUPS-1:0] refuse_ptr_mask_q;
   logic           [NUM_GROUPS-1:0] normal_ptr_mask_q;
   logic                            any_positive;
+  logic                            any_ready;
   smie_arb_cand_t                  cand_a1;
 
   function automatic logic [NUM_GROUPS-1:0] lowest_group(logic [NUM_GROUPS-1:0] vec);
@@ -40,17 +42,24 @@ module smie_arb_source
       group_refuse[g]   = group_cand_a1_q[g].valid && group_cand_a1_q[g].refuse;
       group_normal[g]   = group_cand_a1_q[g].valid && !group_cand_a1_q[g].refuse;
       group_positive[g] = group_normal[g] && group_cand_a1_q[g].positive;
+      group_ready[g]    = group_normal[g] && group_cand_a1_q[g].ready;
     end
   end
 
-  // refusals first, then groups with a positive slot
+  // refusals first, then groups with a positive slot, then with a slot positive after a refill
   assign refuse_first = rotate_group(group_refuse, refuse_ptr_mask_q);
   assign any_positive = |group_positive;
-  assign normal_first = any_positive ? rotate_group(
-      group_positive, normal_ptr_mask_q
-  ) : rotate_group(
-      group_normal, normal_ptr_mask_q
-  );
+  assign any_ready = |group_ready;
+
+  always_comb begin
+    if (any_positive) begin
+      normal_first = rotate_group(group_positive, normal_ptr_mask_q);
+    end else if (any_ready) begin
+      normal_first = rotate_group(group_ready, normal_ptr_mask_q);
+    end else begin
+      normal_first = rotate_group(group_normal, normal_ptr_mask_q);
+    end
+  end
 
   always_comb begin
     logic [NUM_GROUPS-1:0] take;
@@ -60,6 +69,9 @@ module smie_arb_source
       cand_a1 |= take[g] ? group_cand_a1_q[g] : '0;
     end
     cand_a1.positive = !(|group_refuse) && any_positive;
+    cand_a1.ready = !(|group_refuse) && any_ready;
+    cand_a1.alone = !(|group_refuse) && cand_a1.alone &&
+        ((group_normal & (group_normal - 1'b1)) == '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -38,11 +38,17 @@ package smie_list_pkg;
 
   localparam smie_list_t REFUSE_LIST_ID = '{refuse: 1'b1, default: '0};
 
+  // arbiter deficits, in MAC slots
+  localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 2));
+
   // candidate of an arbiter stage
   typedef struct packed {
     logic                   valid;
     logic                   refuse;
     logic                   positive;
+    logic                   ready;
+    logic                   alone;
     logic [CLASS_W-1:0]     class_index;
     logic [SLOT_W-1:0]      slot;
     logic [SAT_COUNT_W-1:0] count;
@@ -65,6 +71,44 @@ package smie_list_pkg;
       CLASS_WBACK: return OP_WBACK;
       default:     return maint ? OP_RAW : OP_PWRITE;
     endcase
+  endfunction
+
+  function automatic logic [DEFICIT_W-1:0] quantum(logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? DEFICIT_W'(1) : DEFICIT_W'(weight);
+  endfunction
+
+  // credit is kept up to one quantum and an idle requester keeps only debt
+  function automatic logic signed [DEFICIT_W-1:0] refill(
+      logic signed [DEFICIT_W-1:0] deficit, logic [WEIGHT_W-1:0] weight, logic backlog);
+    logic signed [DEFICIT_W-1:0] sum;
+    sum = deficit + $signed(quantum(weight));
+    if (!backlog) begin
+      return (sum > 0) ? '0 : sum;
+    end else if (deficit > 0) begin
+      return $signed(quantum(weight));
+    end else begin
+      return sum;
+    end
+  endfunction
+
+  function automatic logic refill_positive(logic signed [DEFICIT_W-1:0] deficit,
+                                           logic [WEIGHT_W-1:0] weight);
+    return (deficit + $signed(quantum(weight))) > 0;
+  endfunction
+
+  // A pick made alone is charged only down to zero, and a debt already there stays as it is.
+  // Debt stops growing at the floor.
+  function automatic logic signed [DEFICIT_W-1:0] charge(logic signed [DEFICIT_W-1:0] deficit,
+                                                         logic [1:0] cost, logic alone);
+    logic signed [DEFICIT_W-1:0] charged;
+    charged = deficit - $signed(DEFICIT_W'(cost));
+    if (deficit <= DEFICIT_FLOOR) begin
+      return deficit;
+    end else if (alone && (charged < 0)) begin
+      return (deficit < 0) ? deficit : '0;
+    end else begin
+      return charged;
+    end
   endfunction
 
   function automatic logic [LIST_INDEX_W-1:0] list_index(smie_list_t list);

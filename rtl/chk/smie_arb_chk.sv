@@ -4,34 +4,45 @@ module smie_arb_chk
   import smie_pkg::*;
   import smie_list_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    arb_optable_pick_valid,
-    input smie_list_t                              arb_optable_pick_list,
-    input logic                                    arb_optable_pick_refuse,
-    input logic        [          1:0]             optable_arb_append_valid,
-    input smie_list_t  [          1:0]             optable_arb_append_list,
-    input logic        [NUM_SLOTS-1:0]             optable_arb_wback_stale,
-    input logic        [NUM_SLOTS-1:0]             keystore_arb_slot_usable,
-    input logic        [NUM_SLOTS-1:0]             keystore_arb_slot_hold,
-    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] keystore_arb_slot_max_rd,
-    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] keystore_arb_slot_max_wr,
-    input logic                                    keystore_arb_tweak_block,
-    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] cap_rd_count_q,
-    input logic        [NUM_SLOTS-1:0][ CAP_W-1:0] cap_wr_count_q,
-    input logic        [          7:0]             credit_wq_q,
-    input logic        [          7:0]             credit_ar_q,
-    input logic        [          7:0]             credit_wtag_q,
-    input logic signed [          2:0]             meter_q,
-    input logic        [NUM_PORTS-1:0]             ingress_arb_rdone_valid,
-    input logic        [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_rdone_slot,
-    input logic        [NUM_PORTS-1:0]             ingress_arb_bdone_valid,
-    input logic        [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_bdone_slot
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      arb_optable_pick_valid,
+    input smie_list_t                                arb_optable_pick_list,
+    input logic                                      arb_optable_pick_refuse,
+    input logic        [          1:0]               optable_arb_append_valid,
+    input smie_list_t  [          1:0]               optable_arb_append_list,
+    input logic        [NUM_SLOTS-1:0]               optable_arb_wback_stale,
+    input logic        [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
+    input logic        [NUM_SLOTS-1:0]               keystore_arb_slot_hold,
+    input logic        [NUM_SLOTS-1:0][   CAP_W-1:0] keystore_arb_slot_max_rd,
+    input logic        [NUM_SLOTS-1:0][   CAP_W-1:0] keystore_arb_slot_max_wr,
+    input logic                                      keystore_arb_tweak_block,
+    input logic        [NUM_SLOTS-1:0][   CAP_W-1:0] cap_rd_count_q,
+    input logic        [NUM_SLOTS-1:0][   CAP_W-1:0] cap_wr_count_q,
+    input logic        [          7:0]               credit_wq_q,
+    input logic        [          7:0]               credit_ar_q,
+    input logic        [          7:0]               credit_wtag_q,
+    input logic signed [          2:0]               meter_q,
+    input logic        [NUM_PORTS-1:0]               ingress_arb_rdone_valid,
+    input logic        [NUM_PORTS-1:0][  SLOT_W-1:0] ingress_arb_rdone_slot,
+    input logic        [NUM_PORTS-1:0]               ingress_arb_bdone_valid,
+    input logic        [NUM_PORTS-1:0][  SLOT_W-1:0] ingress_arb_bdone_slot,
+    input logic        [   NUM_SRCS:0]               req_eligible_a2,
+    input logic        [   NUM_SRCS:0]               req_positive_a2,
+    input logic        [   NUM_SRCS:0]               req_ready_a2,
+    input logic        [   NUM_SRCS:0]               req_first_a2,
+    input logic                                      req_refill_a2,
+    input logic                                      req_alone_a2,
+    input logic        [   NUM_SRCS:0][WEIGHT_W-1:0] req_weight,
+    input logic signed [DEFICIT_W-1:0]               req_deficit_q           [NUM_SRCS+1]
 );
 
-  logic          [LIST_COUNT_W-1:0]            queued_count_q     [NUM_LISTS];
+  // lowest deficit, the largest MAC cost charged just above the floor
+  localparam int DEBT_LIMIT = int'(DEFICIT_FLOOR) - 1;
+
+  logic          [LIST_COUNT_W-1:0]            queued_count_q     [ NUM_LISTS];
   logic          [LIST_INDEX_W-1:0]            pick_index;
-  logic          [LIST_INDEX_W-1:0]            append_index       [        2];
+  logic          [LIST_INDEX_W-1:0]            append_index       [         2];
   logic                                        pick_normal;
   logic                                        pick_capped;
   logic                                        pick_read;
@@ -43,6 +54,11 @@ module smie_arb_chk
   logic          [   NUM_SLOTS-1:0][CAP_W-1:0] max_wr_prev_q;
   logic                                        tweak_block_prev_q;
   logic                                        pick_empty;
+  logic          [      NUM_SRCS:0]            alone_pick_q;
+  logic          [      NUM_SRCS:0]            tier_pick_q;
+  int                                          alone_low_q        [NUM_SRCS+1];
+  int                                          deficit_prev_q     [NUM_SRCS+1];
+  int                                          quantum_prev_q     [NUM_SRCS+1];
 
   assign pick_index = list_index(arb_optable_pick_list);
   assign append_index[0] = list_index(optable_arb_append_list[0]);
@@ -106,6 +122,52 @@ module smie_arb_chk
       max_wr_prev_q      <= keystore_arb_slot_max_wr;
       tweak_block_prev_q <= keystore_arb_tweak_block;
     end
+  end
+
+  // picks and deficits of the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alone_pick_q   <= '0;
+      tier_pick_q    <= '0;
+      alone_low_q    <= '{default: 0};
+      deficit_prev_q <= '{default: 0};
+      quantum_prev_q <= '{default: 0};
+    end else begin
+      for (int i = 0; i <= NUM_SRCS; i++) begin
+        alone_pick_q[i] <= req_first_a2[i] && req_alone_a2;
+        tier_pick_q[i] <= req_first_a2[i] && (req_positive_a2[i] ||
+            (req_refill_a2 && req_ready_a2[i]));
+        alone_low_q[i] <= (req_deficit_q[i] < 0) ? int'(req_deficit_q[i]) : 0;
+        deficit_prev_q[i] <= int'(req_deficit_q[i]);
+        quantum_prev_q[i] <= int'(quantum(req_weight[i]));
+      end
+    end
+  end
+
+  // a refill pick goes to a requester positive after the refill whenever one is eligible
+  a_refill_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_refill_a2 && ((req_eligible_a2 & req_ready_a2) != '0) |->
+        (req_first_a2 & req_ready_a2) != '0);
+
+  // Deficits stay between the floor less one charge and one quantum. A pick made alone leaves
+  // no new debt, and a pick of a positive requester or of one that a refill makes positive
+  // leaves at most one MAC slot of debt.
+  for (genvar i = 0; i <= NUM_SRCS; i++) begin : g_req
+    a_deficit_low :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(req_deficit_q[i]) >= DEBT_LIMIT);
+
+    a_deficit_high :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(req_deficit_q[i]) > deficit_prev_q[i] |-> int'(req_deficit_q[i]) <= quantum_prev_q[i]);
+
+    a_alone_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alone_pick_q[i] |-> int'(req_deficit_q[i]) >= alone_low_q[i]);
+
+    a_tier_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tier_pick_q[i] |-> int'(req_deficit_q[i]) >= -1);
   end
 
   // no pick of an empty list
