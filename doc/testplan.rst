@@ -1158,6 +1158,14 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
      - A maintenance line of a closing slot merges with the refused mark
        behind a same-line write of another slot, keeps the slot live until it
        is refused, and is never granted
+   * - ``pwrite_alone``
+     - A weight-1 port sends partial writes alone for 4,000 cycles, and its
+       requester deficit and slot deficit never fall below zero. Three read
+       ports of weight 1 then join, and over the next 10,000 cycles the port
+       receives at least 0.9 of the MAC slots it is owed
+   * - ``pwrite_vs_read``
+     - A weight-1 port of partial writes and a weight-1 port of reads, both
+       saturating, receive MAC slots within 5% of each other over 10,000 cycles
 
 ``wake_rotate`` parks 24 reads of one list on a held slot behind reads and
 writes of their own lines. Completions then release one of them alone, which

@@ -1021,7 +1021,9 @@ module smie_optarb_tb;
         "refusal_flood",
         "cap_lowered",
         "release_maint_wait",
-        "release_maint_marked"
+        "release_maint_marked",
+        "pwrite_alone",
+        "pwrite_vs_read"
     }
     :
     '{name};

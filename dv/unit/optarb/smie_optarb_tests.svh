@@ -1106,6 +1106,77 @@ task automatic test_release_maint_marked();
   drain(5000);
 endtask
 
+// ports saturated with one slot each, partial writes on the listed ports and reads elsewhere
+task automatic saturate_ports(int pwrite_ports[$]);
+  credit_rate = 1;
+  cpl_min = 10;
+  cpl_max = 30;
+  done_max = 10;
+  for (int t = 0; t < NUM_SLOTS; t++) begin
+    slot_max_rd[t] = CAP_W'(255);
+    slot_max_wr[t] = CAP_W'(255);
+  end
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    cfg[s].rate = 100;
+    cfg[s].backlog = 24;
+    cfg[s].id_pool = -1;
+    cfg[s].slots = '{8 * s + 1};
+    cfg[s].kinds = (s inside {pwrite_ports}) ? '{OP_PWRITE} : '{OP_READ};
+  end
+endtask
+
+// A weight-1 port of partial writes alone carries no debt into the time when the others join.
+task automatic test_pwrite_alone();
+  longint total;
+  int lowest_src;
+  int lowest_slot;
+  real received;
+  saturate_ports('{1});
+  cfg[1].enable = 1'b1;
+  lowest_src = 0;
+  lowest_slot = 0;
+  for (int i = 0; i < 4000; i++) begin
+    step();
+    if (int'(u_arb.req_deficit_q[1]) < lowest_src) lowest_src = int'(u_arb.req_deficit_q[1]);
+    if (int'(u_arb.g_source[1].g_group[1].u_group.slot_deficit_q[1]) < lowest_slot) begin
+      lowest_slot = int'(u_arb.g_source[1].g_group[1].u_group.slot_deficit_q[1]);
+    end
+  end
+  $display("  pwrite_alone: lowest deficit alone, port 1 %0d, slot 9 %0d", lowest_src,
+           lowest_slot);
+  if (lowest_src < 0) fail("port 1 ran into debt while alone");
+  if (lowest_slot < 0) fail("slot 9 ran into debt while alone");
+  for (int s = 0; s < NUM_PORTS; s++) cfg[s].enable = 1'b1;
+  stat_on = 1'b1;
+  run_cycles(10000);
+  stat_on = 1'b0;
+  total = 0;
+  for (int s = 0; s < NUM_SRCS; s++) total += src_cost[s];
+  received = share(src_cost[1], total) / 0.25;
+  $display("  pwrite_alone: %0d mac slots in the next 10000 cycles, port 1 received over owed %0.3f",
+           total, received);
+  if (received < 0.9) fail("port 1 below 0.9 of its share after the others joined");
+  drain(20000);
+endtask
+
+// At a refill the pick respects the refilled deficits, so partial writes and reads at equal
+// weights receive equal MAC slots.
+task automatic test_pwrite_vs_read();
+  real ratio;
+  saturate_ports('{0});
+  cfg[0].enable = 1'b1;
+  cfg[1].enable = 1'b1;
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(10000);
+  stat_on = 1'b0;
+  ratio = share(src_cost[0], src_cost[1]);
+  $display("  pwrite_vs_read: mac slots, partial writes %0d, reads %0d, ratio %0.3f", src_cost[0],
+           src_cost[1], ratio);
+  if (ratio < 0.95 || ratio > 1.05) fail("partial writes and reads off equal shares");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1137,6 +1208,8 @@ task automatic run_test(string name);
     "cap_lowered": test_cap_lowered();
     "release_maint_wait": test_release_maint_wait();
     "release_maint_marked": test_release_maint_marked();
+    "pwrite_alone": test_pwrite_alone();
+    "pwrite_vs_read": test_pwrite_vs_read();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
