@@ -369,8 +369,9 @@ nonempty tier of these:
 
 a1 chooses among the eight group candidates of a source by the same tiers. A
 candidate carries its list, the list count saturated at 7, whether its source
-had a slot with a positive deficit, whether it had one that a refill would make
-positive, and whether it was the only normal candidate of its source. a2 does
+had a slot with a normal candidate and a positive deficit, whether it had one
+that a refill would make positive, and whether it was the only normal candidate
+of its source. Slots without a normal candidate count in none of these. a2 does
 not use the second of these, because it tiers its own pick on the requester
 deficits.
 
@@ -439,10 +440,13 @@ The slot deficits of a source are charged the MAC cost of a normal pick when
 source had no slot with a positive deficit. A pick whose slot was the only
 normal candidate of its source is charged only down to zero, like a requester
 alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
-slot choice can lag the charge by up to three picks, which
-stays within the one quantum that a balance may carry. A source or slot that
-has run dry loses its positive balance at the next refill and keeps any debt
-less one quantum.
+slot choice can lag the charge by up to three picks, and several picks in a row
+can each refill. A refill sets a positive deficit of a requester or slot with a
+candidate to its quantum and adds the quantum to one at or below zero, so no
+balance rises above one quantum. The quantum is the weight, and one for a
+weight of zero. A source or slot that has run dry is refilled to the smaller of
+zero and its deficit plus its quantum, so it loses its positive balance and
+keeps any debt less one quantum.
 
 Deficits are 10-bit signed registers. A deficit at or below -256 is not
 charged, so debt stops growing there. The bounds below hold for every requester

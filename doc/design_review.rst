@@ -9,8 +9,12 @@ arbiter tree that replaced the per-queue FIFOs. Rows 23 and 24 were found in the
 RTL, and rows 25 to 29 come from the review of their fix. Rows 30 and 31 come
 from the review of an arbiter change that would give a pick without credit to
 the requester with the highest deficit. The change was not taken, because row
-30 showed it starving a port that had built a debt. The fixes are part of
-``doc/interface.rst`` and ``doc/design.rst``.
+30 showed it starving a port that had built a debt. Rows 32 and 33 were found
+with a cycle model of the arbiter (``make arb-share``), and their fix, a refill
+tier and the charge of a pick made alone, was reviewed before its RTL. Rows 34
+to 41 come from that review. It found the fix sound in every case it targets,
+and rows 34 to 37 are faults of the arbiter that the fix leaves as they were.
+The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -299,4 +303,105 @@ the requester with the highest deficit. The change was not taken, because row
      - Minor
      - The text says that a source or slot that has run dry loses its positive
        balance at the next refill and keeps any debt less one quantum
+     - Documentation only
+   * - 32
+     - Weights {1, 1, 2, 1} and maintenance 1. Port 1 sends partial writes
+       alone for 20,000 cycles, and then every source is backlogged with port 0
+       flooding partial writes. Each pick while alone charges two slots and
+       each refill gives one, so port 1 carries a debt down to the floor of
+       -256 and receives 0.87 of its share in the next window (the case of
+       row 30)
+     - Major
+     - A pick made while no other requester has a candidate, or whose slot was
+       the only normal candidate of its source, is charged only down to zero,
+       and a deficit already negative keeps its value
+     - ``pwrite_alone`` in ``make test-optarb`` (1.003 of its share in the
+       next window), ``make arb-share`` case a
+   * - 33
+     - Two weight-1 sources, one sending partial writes and one reads, both
+       backlogged. At each refill the round robin gives the pick to the
+       partial writer in turn with the reader, so its debt falls to the floor,
+       where its picks stop being charged. It receives 1.33 of its share and
+       the reader 0.67. All five sources with mixed traffic give 0.947, and a
+       port that runs dry and returns 0.72
+     - Major
+     - At a refill the pick goes first to an eligible requester that the
+       refill makes positive, and only then to any eligible one. The slot and
+       group choices take the same tier
+     - ``pwrite_vs_read`` in ``make test-optarb`` (5,000 and 5,000 MAC
+       slots), ``make arb-share`` cases c, c2, d and e
+   * - 34
+     - Port 1 (weight 1) sends to an unbound slot for 20,000 cycles while
+       ports 0 and 2 send partial writes. In the cycles when the meter is
+       empty after a two-slot pick, only refusals are eligible, so the pick
+       without a refill charges a requester at or below zero. Port 1's deficit
+       falls to about -2,000 (the review's model has no floor), and it
+       receives 1 of the 1,667 slots it is owed in the next window
+     - Major
+     - None yet. Listed in the README's known issues
+     - No test yet
+   * - 35
+     - Port 0 keeps one of its slots closing and sends writes to it on four
+       trackers while flooding full writes. The refusal list is a sixth
+       requester of weight 1, so refusals take one pick in seven and the other
+       ports receive 0.857 of their share, although the specification charges
+       a refusal to its own port's share
+     - Major
+     - None yet. Listed in the README's known issues
+     - No test yet
+   * - 36
+     - Port 1 reads with ``max_rd`` 4 and 32 trackers, so it blinks on and off
+       its cap. The specification counts its request as backlogged from the
+       cycle its cap has room, while a0, a1 and a2 take three cycles to pick
+       it, so it loses about three owed cycles at every return: 0.884 of its
+       share beside all five sources and 0.723 beside port 0 alone (0.913 at
+       ``max_rd`` 16). The same gap follows the end of a same-line
+       predecessor
+     - Major
+     - None yet. Listed in the README's known issues
+     - No test yet
+   * - 37
+     - Port 2 (weight 2) has no candidate for one cycle in every 25, for
+       example while a credit or a key-load hold is registered at a0. At a
+       refill a requester without a candidate keeps only its debt, so it
+       loses its balance, and it receives 0.875 of its share in the review's
+       model, where the specification still counts it as backlogged
+     - Major
+     - None yet. Listed in the README's known issues. How often real traffic
+       reaches it has not been measured
+     - No test yet
+   * - 38
+     - The text said that the slot choice lags the charge by up to three picks,
+       which stays within the one quantum a balance may carry. Several picks in
+       a row can each refill, because the flag that no slot is positive is up
+       to three picks old
+     - Minor
+     - A refill sets a positive deficit to its quantum and adds the quantum to
+       one at or below zero, so no deficit rises above one quantum. The bound
+       is asserted by ``a_deficit_high`` and its slot form
+     - ``make test-optarb``, and the checkers in every top-level test
+   * - 39
+     - Whether "its source had a slot with a positive deficit" counts slots
+       without a candidate was not stated. Counting them lets a dry slot's
+       balance block refills, and slot shares fall to 0.82 to 0.87
+     - Minor
+     - The text defines it over the slots with a normal candidate, as the RTL
+       computes it
+     - Documentation only
+   * - 40
+     - The specification does not say whether a port that holds only refused
+       requests is backlogged, and a port's refusals are offered ahead of its
+       normal work, so a master that keeps sending to an unbound slot receives
+       no normal grants while its refusals last
+     - Minor
+     - None yet. Listed in the README's known issues
+     - No test yet
+   * - 41
+     - The quantum and the deficit widths were not stated, and "keeps any debt
+       less one quantum" could be read two ways
+     - Minor
+     - The text gives the quantum (the weight, at least one), the deficit
+       width (the weight width plus two, with a floor of -256) and the refill
+       of a requester without a candidate as the smaller of zero and its
+       deficit plus its quantum
      - Documentation only
