@@ -392,14 +392,23 @@ pass fails the run until it is removed from the list. One test is listed:
   0.929 of its share in its lowest window with the same three seeds, and ports
   1 and 3 at least 0.966, so the target is likely met with little margin. No
   grant monitor has been added to the testbench yet.
-- A cycle model of the arbiter's choice (not an RTL simulation) shows a
-  weight-1 port that sends partial writes while it is the only source with work
-  building a debt, because each pick costs two slots and its refill gives one.
-  When the other sources return it receives about 0.87 of its share in the
-  next 10,000 cycles. A change that gave a pick without credit to the requester
-  with the highest deficit was tried and not taken, because it made such a
-  debt starve the port in other cases (0.83 where port 0 is capped for 40
-  cycles out of every 80, against 1.10 without it).
+- The arbiter gives a refill pick first to a requester that the refill makes
+  positive, and charges a pick made alone only down to zero, so that a weight-1
+  source of partial writes neither builds a debt while alone nor runs into debt
+  against reads (`doc/design_review.rst`, rows 32 and 33). The review of that
+  change worked cases through a cycle model of the design text (not an RTL
+  simulation) and found faults that the change leaves as they were (rows 34 to
+  37 and 40). Refusals picked in the cycles when the meter is empty charge
+  their port's deficit below zero, and a port that sends to an unbound slot for
+  20,000 cycles then receives almost nothing for a window. The refusal list is
+  a sixth requester of weight 1, so a port that floods refusals takes one pick
+  in seven from the others (0.857 of their share). A port that blinks on and
+  off its cap loses the three cycles of a0 to a2 at every return (0.884 with
+  `max_rd` 4). A source without a candidate at a refill loses its balance
+  (0.875 with a gap one cycle in 25). A port offers its refusals ahead of its
+  normal work, so a master that keeps sending to an unbound slot receives no
+  grants for its other slots while those refusals last. No top-level test reaches
+  these cases yet.
 - Layout misses its release figure. Seven whole-unit runs and the parts
   `sbox_key`, `sbox_round`, `arb_source` and `arb_group` are routed with every figure met
   (Layout). `smie_keystore` is routed with no router violation and positive
