@@ -192,9 +192,9 @@ same names in ``doc/ordering.rst``. Cases M9, P7 and P8 are tested by
 Targets
 -------
 
-The target tests run the memory model at 120 cycles for reads and writes,
-without jitter, answering in order and never stalling, and the upstream masters
-always take their responses. Every request is still checked against the
+Unless a test says otherwise, the target tests run the memory model at 120
+cycles for reads and writes, without jitter, answering in order and never
+stalling, and the upstream masters always take their responses. Every request is still checked against the
 reference model. Each test prints one line with its figure and the target, and
 fails when the figure misses it.
 
@@ -219,6 +219,11 @@ fails when the figure misses it.
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
+     - At least 0.90
+   * - ``top_fairness_debt``
+     - Lowest ratio of received to owed MAC slots of port 1 (weight 1) over
+       every window of 10,000 cycles after the other sources join, following
+       20,000 cycles of partial writes alone
      - At least 0.90
    * - ``top_hot_line``
      - Rate of the other lines of a port with a hot line, over their rate
@@ -276,15 +281,144 @@ the 10,001 windows of 10,000 cycles in them with the weighted share defined in
 the interface specification. Ports 1 to 3 must each receive at least 0.90 of the
 MAC slots they are owed in every window.
 
-Grants and backlog are internal to the engine, so the testbench bounds them from
-what it records: every upstream arrival and answer, every downstream transfer,
-the caps and weights it programmed and the correction jobs it started.
+Grant monitor
+^^^^^^^^^^^^^
+
+The share is measured by ``smie_tb_grant_mon``, a testbench module bound to
+``smie_arb`` that reads only the arbiter's ports. It keeps the entries of every
+ready list in append order, adding one at each append
+(``optable_arb_append_valid`` and ``optable_arb_append_list``) and removing the
+oldest at each pick of the list (``arb_optable_pick_valid`` and
+``arb_optable_pick_list``). It counts the granted and unanswered reads and
+writes of every slot from the normal picks of the ports' Read, Write and Partial
+lists and from ``ingress_arb_rdone_*`` and ``ingress_arb_bdone_*``, and takes
+usable, hold, stale, caps and weights from the arbiter's inputs. The test fails
+when the monitor sees a pick of a list that it holds empty or an answer of a
+slot with nothing outstanding, and when a normal pick falls on a list that is
+not ready by its counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Quantity
+     - Monitor
+   * - Source backlogged
+     - One of its lists holds an entry, and the list's slot is usable and
+       without a key-load hold. A port's Read list needs fewer outstanding reads
+       of the slot than ``max_rd``, and its Write and Partial lists fewer
+       outstanding writes than ``max_wr``. Maintenance lists are not capped,
+       and a write-back list must not be stale. The refusal list does not count
+   * - Owed
+     - In every cycle, w_s divided by the sum of the weights of the backlogged
+       sources, with the weights of ``regs_arb_src_weight`` (ports 0 to 3 and
+       the maintenance source 4)
+   * - Received
+     - The MAC use of every normal pick in its pick cycle, after the
+       operations table of the interface specification and the list classes of
+       the design: 2 for a port's Partial list (OP_PWRITE), 0 for the
+       maintenance Partial list (OP_RAW) and 1 for every other list. A refusal
+       counts nothing
+
+The specification counts a request from seven cycles after its acceptance,
+which the arbiter cannot see. The monitor counts an entry from the cycle after
+its append, which is three cycles after arrival when the merge takes the
+arrival at once. Most arrivals wait longer at the merge, so the append is the
+nearer of the two points that the arbiter shows. The table gives where the
+monitor's backlog is narrower or wider than the specification's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Monitor against the specification
+   * - Arrival merged at once (lane M)
+     - Wider. Counted from three cycles after arrival instead of seven
+   * - Arrival that waits for the merge
+     - Narrower by the wait beyond four cycles, because the request is not in
+       any list before its append
+   * - Request woken after a line or ID predecessor (lane W)
+     - Narrower by the wake stages, because the specification counts it from
+       the predecessor's end or grant
+   * - Write whose data has not all come in
+     - Not counted, because it has not arrived
+   * - Slot under a key-load hold
+     - Not backlogged. The specification does not name the hold
+   * - Credits, MAC-slot meter, ``keystore_arb_tweak_block``
+     - Not checked, as in the specification
+   * - Outstanding counts
+     - Raised at the pick, two cycles before the grant at g1
+
+The test prints three further figures for every port, to show how much the
+verdict rests on this choice. The first is the cycles from arrival to append at
+the 10th, 50th and 90th percentile, pairing a port's arrivals and appends in
+order. The second is the lowest share with a merged entry counted only from five
+cycles after its append, which is seven cycles after acceptance for an arrival
+merged at once. It leaves out the waits at the merge that the specification
+counts. The third is the lowest share with every port also counted backlogged
+while more of its requests are seven cycles past acceptance than it has
+appended. It takes in the waits at the merge, but also requests held by a line
+or ID predecessor or a cap, so it counts too much.
+
+The test passes when the monitor's lowest share of each of ports 1 to 3 over
+the 10,001 windows is at least 0.90. The bounds taken from the handshakes,
+described below, are kept as a cross-check. A port's lowest share from the
+monitor must lie between the lowest lower bound and the lowest upper bound of
+that port, and otherwise the test fails as a monitor fault. The test also prints the windows in which the monitor's share
+falls outside that window's own bounds.
+
+Each run below was made alone on the default build (``build/dv/default/smie_tb``
+with ``+TEST=top_fairness`` and the seed, as ``make test-top`` runs seed 54).
+Port 2 (weight 2) has the lowest share in every run. Maintenance was backlogged
+in at most 180 of the 20,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 24 18 18
+
+   * - Seed
+     - Monitor, ports 1, 2 and 3
+     - Handshake bounds, port 2
+     - Late count
+     - Merge waits counted
+   * - 54
+     - 0.986, 0.908, 1.113
+     - 0.844 to 0.996
+     - 0.892
+     - 0.923
+   * - 154
+     - 0.982, 0.922, 1.114
+     - 0.869 to 0.995
+     - 0.907
+     - 0.935
+   * - 254
+     - 0.980, 0.909, 1.132
+     - 0.853 to 1.002
+     - 0.884
+     - 0.922
+
+The late count and the count with merge waits give the lowest share of ports 1
+to 3 under those two definitions. The late count falls below 0.90 on port 1
+with seeds 54 and 254 and lies below port 1's handshake bounds (0.899 and
+0.898), which confirms that it leaves out waiting that the specification counts.
+In every run the monitor's share lies within its handshake bounds in all 10,001
+windows of every port. The arrival to append delay is 4, 8 and 16 to 18 cycles
+(10th, 50th and 90th percentile) for port 2 and 6 to 7, 15 to 19 and 27 to 34
+cycles for ports 1 and 3.
+
+Handshake bounds
+^^^^^^^^^^^^^^^^
+
+The cross-check bounds grants and backlog from what the testbench records:
+every upstream arrival and answer, every downstream transfer, the caps and
+weights it programmed and the correction jobs it started.
 Downstream transfers are matched to the requests of their line in arrival
 order. The raw read of a correction job can fall anywhere in the order of its
 line while the job runs, so a request next to it may own any transfer that its
 position allows. Where a quantity is not exact, the test keeps both bounds, so
 that the lowest share of a port is known to lie between a lower and an upper
-figure.
+figure, as far as the assumptions below hold.
 
 .. list-table::
    :header-rows: 1
@@ -332,21 +466,10 @@ and in each cycle in which it is certainly backlogged it is owed at least
 w_p / (w_p + sum of w_s over the other sources s that are possibly backlogged).
 The lowest share of a port over the windows lies between the lowest ratio of
 the least received to the most owed and the lowest ratio of the most received
-to the least owed. The test passes when the lower figure of each of ports 1 to
-3 is at least 0.90, and fails as a miss when an upper figure is below 0.90.
-Otherwise it fails as undecided, because a bound that straddles the target
-does not show that it is met.
-
-For each port the test prints its lowest window with both bounds of the owed
-and received MAC slots and of their ratio, and both bounds of its lowest share.
-For the lowest window of ports 1 to 3 it prints the same figures for all four
-ports, the MAC slots per cycle that the four ports received and the sum of the
-most that the four ports are owed. That sum can exceed the 10,000 MAC slots of
-the window only because the bounds are wide, and it shows how wide they are, as
-do the cycles in which each port is certainly and possibly backlogged.
-With seed 54 (``make test-top``) the lowest share of ports 1 to 3 lies between
-0.844 and 0.996, so the test is undecided and is listed in
-``dv/known_issues.txt``.
+to the least owed. For each port the test prints its lowest window with both
+bounds of the owed and received MAC slots and of their ratio, and both bounds of
+its lowest share. The upper bounds owed to the four ports add up to about 11,000
+MAC slots in a window of 10,000, which shows how wide the bounds are.
 
 Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that
 their own trackers can carry at their shares, so the figure measures the
@@ -363,6 +486,44 @@ Port   Share  Reads  Reads / cycle   Read trackers   Writes / cycle   Write trac
 
 At an even mix port 2 would need 33 read trackers, so its own 32 would hold it
 near 97% of its share before any loss in the arbiter.
+
+Carried debt
+~~~~~~~~~~~~
+
+``top_fairness_debt`` checks whether a weight-1 port that is granted partial
+writes while it is the only source with work carries a debt into the time when
+the other sources return. Each such pick costs two MAC slots and a refill of
+weight 1 gives one. The port weights are 2, 1, 2 and 2 and the maintenance
+weight stays at 1, so port 1 is owed 1/8 of a MAC slot per cycle when all five
+sources are backlogged. Every port uses one slot with caps of 32 reads and 16
+writes, so only the trackers hold a port back.
+
+Port 1 first sends partial writes of intact lines alone for 20,000 cycles. The
+memory answers after 16 cycles in that phase, so that the port's 16 write
+trackers turn over quickly and it is picked about once every six cycles. Then
+ports 0, 2 and 3 start reads and full-line writes (half each) at random
+addresses, and the maintenance source writes init lines of ranges of 2,048
+lines of its own slot, one range after another. From then on the memory answers
+reads after 120 cycles and writes after 60, so that the 64 downstream writes in
+flight do not hold back the write credits. Port 1 keeps sending partial writes,
+which its 16 write trackers carried at 0.074 per cycle in the run below,
+against the 0.0625 that its share needs.
+
+The windows start in the first cycle in which ports 0, 2 and 3 and the
+maintenance source are all backlogged, and the test measures the 10,001 windows
+of 10,000 cycles in the next 20,000 cycles with the grant monitor. Port 1 must
+receive at least 0.90 of its share in every window. The test prints the share of
+every source after the others join and in the first window, and the lowest share
+of every port.
+
+With seed 190 port 1 received 7,114 MAC slots while alone, 3,557 partial
+writes, and was backlogged in 7,561 of the 20,000 cycles. The other sources were
+all backlogged 82 cycles after they started. After that port 1 received 1.682 of
+its share in its lowest window (1.698 in the first window) and was backlogged in
+13,771 of the 20,000 cycles, so it carried no debt. The lowest shares of ports
+0, 2 and 3 were 0.912, 0.917 and 0.926. The maintenance source received 0.838 of
+its share over the 20,000 cycles. It is no port, so the target does not apply to
+it. Why port 1 received more than its share has not been examined.
 
 Hot line
 ~~~~~~~~

@@ -18,7 +18,7 @@ DV_TESTS := model_vectors:1 \
   top_keyload_scrub:109 top_scrub_release:110 top_scrub_regs:111 top_reset_maint:112 \
   top_init_keyload:113 top_scrub_race:114 \
   top_throughput:51 top_latency:52 top_keyload_rready_stall:53 top_fairness:54 \
-  top_throughput_pool:55 top_hot_line:56 \
+  top_throughput_pool:55 top_hot_line:56 top_fairness_debt:190 \
   top_model_m1:71 top_model_m2:72 top_model_m3:73 top_model_m4:74 top_model_p1:75 \
   top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80 \
   top_model_m5:81 top_model_m6:82 top_search_stale:83 top_search_fix:84 top_search_dn_error:85 \
@@ -97,7 +97,8 @@ DV_KNOWN := dv/known_issues.txt
 # the last slots
 DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_time_wrap top_init_rate \
   top_drops_saturate \
-  top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness top_hot_line
+  top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness \
+  top_fairness_debt top_hot_line
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
 

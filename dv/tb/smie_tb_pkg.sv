@@ -30,6 +30,7 @@ package smie_tb_pkg;
   `include "smie_tb_tests_rules.svh"
   `include "smie_tb_tests_regs.svh"
   `include "smie_tb_tests_corner.svh"
+  `include "smie_tb_tests_share.svh"
   `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */

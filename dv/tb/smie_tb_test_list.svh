@@ -120,6 +120,10 @@ class smie_tests;
         smie_fairness_test t = new(name);
         return t;
       end
+      "top_fairness_debt": begin
+        smie_fairness_debt_test t = new(name);
+        return t;
+      end
       "top_model_m1": begin
         smie_model_m1_test t = new(name);
         return t;

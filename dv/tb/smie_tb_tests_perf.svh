@@ -636,6 +636,33 @@ class smie_share_hook extends smie_sb_hook;
   endfunction
 endclass
 
+// the grant monitor is bound, recorded the span and saw the arbiter's ports add up
+function automatic bit smie_grant_check(smie_env env, string name, longint from, longint to);
+  if (!smie_tb_grant_pkg::present) begin
+    env.error("the grant monitor is not bound to the arbiter");
+    return 1'b0;
+  end
+  if (!smie_tb_grant_pkg::covers(from, to)) begin
+    env.error($sformatf("the grant monitor recorded cycles %0d to %0d, not %0d to %0d",
+                        smie_tb_grant_pkg::first_cycle,
+                        smie_tb_grant_pkg::first_cycle + smie_tb_grant_pkg::owed[0].size() - 1,
+                        from, to));
+    return 1'b0;
+  end
+  $display("%s: grant monitor saw %0d picks, %0d of them refusals, and %0d appends on lane W and %0d on lane M",
+           name, smie_tb_grant_pkg::picks, smie_tb_grant_pkg::refusals,
+           smie_tb_grant_pkg::appends[0], smie_tb_grant_pkg::appends[1]);
+  if (smie_tb_grant_pkg::faults != 0) begin
+    env.error($sformatf("grant monitor fault, %0d times, first at %s", smie_tb_grant_pkg::faults,
+                        smie_tb_grant_pkg::first_fault));
+    return 1'b0;
+  end
+  if (smie_tb_grant_pkg::unready_picks != 0)
+    env.error($sformatf("%0d normal picks of a list with no room under its cap or an unusable slot, first at %s",
+                        smie_tb_grant_pkg::unready_picks, smie_tb_grant_pkg::first_unready));
+  return 1'b1;
+endfunction
+
 class smie_fairness_test extends smie_order_test;
   int              weights    [4] = '{1, 1, 2, 1};
   int              read_pct   [4] = '{40, 50, 38, 50};
@@ -703,6 +730,130 @@ class smie_fairness_test extends smie_order_test;
     firmware_done = 1'b1;
   endtask
 
+  // Cycles from arrival to append, pairing the arrivals and appends of a port in order, which
+  // a line or ID wait can reorder
+  function void append_delay(int port, output longint low, output longint median,
+                             output longint high);
+    longint arrivals[$];
+    longint delays[$];
+    foreach (meter.ops[n])
+      if (meter.ops[n].port == port && !meter.ops[n].refused) arrivals.push_back(meter.ops[n].arrival);
+    arrivals.sort();
+    for (int k = 0; k < arrivals.size() && k < smie_tb_grant_pkg::append_cycle[port].size(); k++)
+      delays.push_back(smie_tb_grant_pkg::append_cycle[port][k] - arrivals[k]);
+    delays.sort();
+    low = delays.size() > 0 ? delays[delays.size() / 10] : -1;
+    median = delays.size() > 0 ? delays[delays.size() / 2] : -1;
+    high = delays.size() > 0 ? delays[delays.size() * 9 / 10] : -1;
+  endfunction
+
+  // Lowest shares with every port also counted backlogged while more of its requests are seven
+  // cycles past acceptance than it has appended, which takes in the requests that wait for the
+  // merge. Line and ID waits and caps are not checked for them, so this counts too much.
+  function void wide_lowest(longint from, longint to, output real lowest[4], output longint at[4]);
+    int span = int'(to - from);
+    bit wide[4][];
+    real owed_sum[4][];
+    for (int p = 0; p < 4; p++) begin
+      longint ready[$];
+      int arrived = 0;
+      int appended = 0;
+      foreach (meter.ops[n])
+        if (meter.ops[n].port == p && !meter.ops[n].refused)
+          ready.push_back(meter.later(meter.ops[n].accepted + meter.ready_delay, meter.ops[n].arrival));
+      ready.sort();
+      wide[p] = new[span];
+      for (int i = 0; i < span; i++) begin
+        longint c = from + i;
+        while (arrived < ready.size() && ready[arrived] <= c) arrived++;
+        while (appended < smie_tb_grant_pkg::append_cycle[p].size() &&
+               smie_tb_grant_pkg::append_cycle[p][appended] < c)
+          appended++;
+        wide[p][i] = smie_tb_grant_pkg::backlog_in(p, c, c + 1) != 0 || arrived > appended;
+      end
+    end
+    for (int p = 0; p < 4; p++) begin
+      owed_sum[p] = new[span + 1];
+      owed_sum[p][0] = 0.0;
+      for (int i = 0; i < span; i++) begin
+        int total = smie_tb_grant_pkg::backlog_in(4, from + i, from + i + 1) != 0 ? meter.maint_weight : 0;
+        for (int q = 0; q < 4; q++) if (wide[q][i]) total += weights[q];
+        owed_sum[p][i+1] = owed_sum[p][i] + (wide[p][i] ? real'(weights[p]) / real'(total) : 0.0);
+      end
+      lowest[p] = 1.0e9;
+      at[p] = from;
+      for (int a = 0; a + meter.window <= span; a++) begin
+        real due = owed_sum[p][a+meter.window] - owed_sum[p][a];
+        real ratio = real'(smie_tb_grant_pkg::received_in(p, from + a, from + a + meter.window)) / due;
+        if (due > 0.0 && ratio < lowest[p]) begin
+          lowest[p] = ratio;
+          at[p] = from + a;
+        end
+      end
+    end
+  endfunction
+
+  // The grant monitor decides. Its lowest share of a port must lie within the handshake bounds
+  // of the lowest share, so a figure outside them is a monitor fault.
+  function void decide(longint from, longint to);
+    real lowest = 1.0e9;
+    int lowest_port = 1;
+    longint lowest_start = from;
+    real wide[4];
+    longint wide_at[4];
+    if (!smie_grant_check(env, name, from, to)) return;
+    wide_lowest(from, to, wide, wide_at);
+    for (int p = 0; p < 4; p++) begin
+      longint at, late_at, low, median, high;
+      real share = smie_tb_grant_pkg::lowest_share(p, from, to, meter.window, at);
+      real late = smie_tb_grant_pkg::lowest_share(p, from, to, meter.window, late_at, 1'b1);
+      real port_low = 1.0e9;
+      real port_high = 1.0e9;
+      int outside = 0;
+      for (int a = 0; a < meter.windows; a++) begin
+        real seen = smie_tb_grant_pkg::share(p, from + a, from + a + meter.window);
+        if (meter.ratio_low(p, a) < port_low) port_low = meter.ratio_low(p, a);
+        if (meter.ratio_high(p, a) < port_high) port_high = meter.ratio_high(p, a);
+        if (seen < meter.ratio_low(p, a) || seen > meter.ratio_high(p, a)) outside++;
+      end
+      append_delay(p, low, median, high);
+      $display("top_fairness: port %0d weight %0d, grant monitor lowest share %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d cycles",
+               p, weights[p], share, at - from,
+               smie_tb_grant_pkg::owed_in(p, at, at + meter.window),
+               smie_tb_grant_pkg::received_in(p, at, at + meter.window),
+               smie_tb_grant_pkg::backlog_in(p, at, at + meter.window));
+      $display("top_fairness: port %0d backlogged %0d of %0d cycles, %0d with a merged arrival counted from five cycles after its append, which gives a lowest share of %0.3f",
+               p, smie_tb_grant_pkg::backlog_in(p, from, to), to - from,
+               smie_tb_grant_pkg::backlog_late_in(p, from, to), late);
+      $display("top_fairness: port %0d arrival to append %0d, %0d and %0d cycles (10th, 50th and 90th percentile), and with the requests waiting for the merge counted a lowest share of %0.3f at +%0d",
+               p, low, median, high, wide[p], wide_at[p] - from);
+      $display("top_fairness: port %0d handshake bounds of the lowest share %0.3f to %0.3f, monitor share outside the bounds in %0d of %0d windows",
+               p, port_low, port_high, outside, meter.windows);
+      if (share < port_low || share > port_high)
+        env.error($sformatf("grant monitor fault: port %0d lowest share %0.3f outside the handshake bounds %0.3f to %0.3f",
+                            p, share, port_low, port_high));
+      if (p != 0 && share < lowest) begin
+        lowest = share;
+        lowest_port = p;
+        lowest_start = at;
+      end
+    end
+    $display("top_fairness: maintenance backlogged %0d of %0d cycles, %0d MAC slots received",
+             smie_tb_grant_pkg::backlog_in(4, from, to), to - from,
+             smie_tb_grant_pkg::received_in(4, from, to));
+    for (int p = 0; p < 4; p++)
+      $display("top_fairness: window +%0d, port %0d: owed %0.1f, received %0d, share %0.3f",
+               lowest_start - from, p,
+               smie_tb_grant_pkg::owed_in(p, lowest_start, lowest_start + meter.window),
+               smie_tb_grant_pkg::received_in(p, lowest_start, lowest_start + meter.window),
+               smie_tb_grant_pkg::share(p, lowest_start, lowest_start + meter.window));
+    $display("top_fairness: lowest share of ports 1 to 3 is %0.3f (port %0d, weight %0d, window at +%0d), target at least 0.90",
+             lowest, lowest_port, weights[lowest_port], lowest_start - from);
+    if (lowest < 0.9)
+      env.error($sformatf("port %0d got %0.3f of its weighted share, below 0.90", lowest_port,
+                          lowest));
+  endfunction
+
   task run();
     int stalled[4] = '{0, 0, 0, 0};
     bit dry[4];
@@ -754,6 +905,7 @@ class smie_fairness_test extends smie_order_test;
     env.sb.hook = hook;
     env.ddr.trace = 1'b1;
     meter.recording = 1'b1;
+    smie_tb_grant_pkg::start();
 
     // every port is offered more than it can be granted, while firmware keeps the correction
     // engine busy
@@ -778,6 +930,8 @@ class smie_fairness_test extends smie_order_test;
           stalled[p]++;
       end
     end
+    env.cycles(2);
+    smie_tb_grant_pkg::stop();
     feeding = '{0, 0, 0, 0};
     firmware_on = 1'b0;
 
@@ -869,14 +1023,9 @@ class smie_fairness_test extends smie_order_test;
       $display("top_fairness: window +%0d, the upper bounds owed to the four ports add up to %0.1f of %0d MAC slots",
                lowest_start, owed_total, meter.window);
     end
-    $display("top_fairness: lowest share of ports 1 to 3 is at least %0.3f (port %0d, weight %0d) and at most %0.3f (port %0d), target at least 0.90",
+    $display("top_fairness: handshake bounds, lowest share of ports 1 to 3 at least %0.3f (port %0d, weight %0d) and at most %0.3f (port %0d)",
              lowest, lowest_port, weights[lowest_port], lowest_high, lowest_high_port);
-    if (lowest_high < 0.9)
-      env.error($sformatf("port %0d got at most %0.3f of its weighted share, below 0.90",
-                          lowest_high_port, lowest_high));
-    else if (lowest < 0.9)
-      env.error($sformatf("undecided: port %0d got at least %0.3f of its weighted share, below 0.90, and the upper bound of ports 1 to 3 is %0.3f",
-                          lowest_port, lowest, lowest_high));
+    decide(start, start + span);
     env.sb.hook = null;
     finish();
   endtask

@@ -1,0 +1,229 @@
+`timescale 1ns / 1ps
+
+// Backlog, owed and received MAC slots of every source, from the arbiter's ports alone. An
+// entry counts as waiting from the cycle after its append, since acceptance is not visible here.
+// That is four cycles earlier than the specification's seven after acceptance for an arrival
+// merged at once, and later for one that waits for the merge or is woken after a predecessor.
+// The late figures count a merged entry (lane M) only from five cycles after its append.
+/* verilator lint_off UNUSEDSIGNAL */
+module smie_tb_grant_mon
+  import smie_pkg::*;
+  import smie_list_pkg::*;
+  import smie_tb_grant_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       [1:0] optable_arb_append_valid,
+    input smie_list_t [1:0] optable_arb_append_list,
+
+    input logic [NUM_SLOTS-1:0]               optable_arb_wback_stale,
+    input logic [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
+    input logic [NUM_SLOTS-1:0]               keystore_arb_slot_hold,
+    input logic [NUM_SLOTS-1:0][   CAP_W-1:0] keystore_arb_slot_max_rd,
+    input logic [NUM_SLOTS-1:0][   CAP_W-1:0] keystore_arb_slot_max_wr,
+    input logic [ NUM_SRCS-1:0][WEIGHT_W-1:0] regs_arb_src_weight,
+
+    input logic [NUM_PORTS-1:0]             ingress_arb_rdone_valid,
+    input logic [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_rdone_slot,
+    input logic [NUM_PORTS-1:0]             ingress_arb_bdone_valid,
+    input logic [NUM_PORTS-1:0][SLOT_W-1:0] ingress_arb_bdone_slot,
+
+    input logic       arb_optable_pick_valid,
+    input smie_list_t arb_optable_pick_list,
+    input logic       arb_optable_pick_refuse
+);
+  localparam int unsigned LANE_W = 0;
+  localparam int unsigned MERGE_DELAY = 5;
+
+  // first late-counted cycle of every entry, in append order, which is the order of its picks
+  longint cycle;
+  longint entries     [NUM_LISTS][$];
+  int     out_rd      [NUM_SLOTS];
+  int     out_wr      [NUM_SLOTS];
+  real    owed_total  [NUM_SRCS];
+  real    late_total  [NUM_SRCS];
+  longint got_total   [NUM_SRCS];
+  longint busy_total  [NUM_SRCS];
+  longint late_busy   [NUM_SRCS];
+
+  initial begin
+    present = 1'b1;
+    cycle   = 0;
+    clear();
+  end
+
+  function automatic void clear();
+    for (int l = 0; l < NUM_LISTS; l++) entries[l].delete();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      out_rd[s] = 0;
+      out_wr[s] = 0;
+    end
+  endfunction
+
+  function automatic void fault(string text);
+    if (faults == 0) first_fault = $sformatf("cycle %0d: %s", cycle, text);
+    faults++;
+  endfunction
+
+  // fields of a list index below the refusal list
+  function automatic int class_of(int list);
+    return list >= int'(WBACK_LIST_BASE) ? int'(CLASS_WBACK) : list / int'(CLASS_LISTS);
+  endfunction
+
+  function automatic int src_of(int list);
+    return list >= int'(WBACK_LIST_BASE) ? int'(SRC_MAINT) :
+        (list % int'(CLASS_LISTS)) / int'(NUM_SLOTS);
+  endfunction
+
+  function automatic int slot_of(int list);
+    return list >= int'(WBACK_LIST_BASE) ? list - int'(WBACK_LIST_BASE) : list % int'(NUM_SLOTS);
+  endfunction
+
+  // a queued entry of the list could be granted now
+  function automatic bit grantable(int list);
+    int slot = slot_of(list);
+    int class_index = class_of(list);
+    if (keystore_arb_slot_usable[slot] !== 1'b1 || keystore_arb_slot_hold[slot] !== 1'b0)
+      return 1'b0;
+    if (class_index == int'(CLASS_WBACK)) return optable_arb_wback_stale[slot] === 1'b0;
+    if (src_of(list) == int'(SRC_MAINT)) return 1'b1;
+    if (class_index == int'(CLASS_READ)) return out_rd[slot] < int'(keystore_arb_slot_max_rd[slot]);
+    return out_wr[slot] < int'(keystore_arb_slot_max_wr[slot]);
+  endfunction
+
+  function automatic bit waits_late(int list);
+    foreach (entries[list][n]) if (entries[list][n] <= cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // MAC slots of a normal pick, two for a partial write and none for a raw read
+  function automatic int cost_of(int list);
+    if (class_of(list) != int'(CLASS_PARTIAL)) return 1;
+    return src_of(list) == int'(SRC_MAINT) ? 0 : 2;
+  endfunction
+
+  function automatic void check_pick(int list);
+    if (grantable(list)) return;
+    if (unready_picks == 0)
+      first_unready = $sformatf(
+          "cycle %0d: source %0d slot %0d class %0d, %0d reads and %0d writes out under caps %0d and %0d, usable %0b, hold %0b",
+          cycle, src_of(list), slot_of(list), class_of(list), out_rd[slot_of(list)],
+          out_wr[slot_of(list)], keystore_arb_slot_max_rd[slot_of(list)],
+          keystore_arb_slot_max_wr[slot_of(list)], keystore_arb_slot_usable[slot_of(list)],
+          keystore_arb_slot_hold[slot_of(list)]);
+    unready_picks++;
+  endfunction
+
+  // one cycle of backlog, owed and received MAC slots
+  function automatic void record(bit live);
+    bit now [NUM_SRCS];
+    bit late[NUM_SRCS];
+    int weight_now = 0;
+    int weight_late = 0;
+    int pick = int'(list_index(arb_optable_pick_list));
+    bit normal = live && arb_optable_pick_valid === 1'b1 && arb_optable_pick_refuse === 1'b0 &&
+        !arb_optable_pick_list.refuse;
+    if (first_cycle < 0) begin
+      first_cycle = cycle;
+      for (int s = 0; s < NUM_SRCS; s++) begin
+        owed_total[s] = 0.0;
+        late_total[s] = 0.0;
+        got_total[s]  = 0;
+        busy_total[s] = 0;
+        late_busy[s]  = 0;
+      end
+    end
+
+    // backlog
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      now[s]  = 1'b0;
+      late[s] = 1'b0;
+    end
+    if (live)
+      for (int l = 0; l < int'(REFUSE_LIST); l++)
+        if (entries[l].size() != 0 && grantable(l)) begin
+          now[src_of(l)] = 1'b1;
+          if (waits_late(l)) late[src_of(l)] = 1'b1;
+        end
+
+    // owed
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      if (now[s]) weight_now += int'(regs_arb_src_weight[s]);
+      if (late[s]) weight_late += int'(regs_arb_src_weight[s]);
+    end
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      if (now[s] && weight_now > 0)
+        owed_total[s] += real'(regs_arb_src_weight[s]) / real'(weight_now);
+      if (late[s] && weight_late > 0)
+        late_total[s] += real'(regs_arb_src_weight[s]) / real'(weight_late);
+      busy_total[s] += longint'(now[s]);
+      late_busy[s]  += longint'(late[s]);
+    end
+
+    // received
+    for (int lane = 0; lane < 2; lane++)
+      if (live && optable_arb_append_valid[lane] === 1'b1) begin
+        int list = int'(list_index(optable_arb_append_list[lane]));
+        appends[lane]++;
+        if (list < int'(REFUSE_LIST)) append_cycle[src_of(list)].push_back(cycle);
+      end
+    if (live && arb_optable_pick_valid === 1'b1) begin
+      picks++;
+      if (!normal) refusals++;
+    end
+    if (normal) begin
+      got_total[src_of(pick)] += longint'(cost_of(pick));
+      check_pick(pick);
+    end
+
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      owed[s].push_back(owed_total[s]);
+      owed_late[s].push_back(late_total[s]);
+      received[s].push_back(got_total[s]);
+      backlog[s].push_back(busy_total[s]);
+      backlog_late[s].push_back(late_busy[s]);
+    end
+  endfunction
+
+  // list contents and outstanding counts at the end of the cycle
+  function automatic void update();
+    if (arb_optable_pick_valid === 1'b1) begin
+      int list = int'(list_index(arb_optable_pick_list));
+      bit normal = arb_optable_pick_refuse === 1'b0 && !arb_optable_pick_list.refuse;
+      if (entries[list].size() == 0) fault($sformatf("pick of list %0d, which holds no entry", list));
+      else void'(entries[list].pop_front());
+      if (normal && src_of(list) != int'(SRC_MAINT)) begin
+        if (class_of(list) == int'(CLASS_READ)) out_rd[slot_of(list)]++;
+        else out_wr[slot_of(list)]++;
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ingress_arb_rdone_valid[p] === 1'b1) begin
+        if (out_rd[ingress_arb_rdone_slot[p]] == 0)
+          fault($sformatf("read answer of slot %0d on port %0d, none out", ingress_arb_rdone_slot[p], p));
+        else out_rd[ingress_arb_rdone_slot[p]]--;
+      end
+      if (ingress_arb_bdone_valid[p] === 1'b1) begin
+        if (out_wr[ingress_arb_bdone_slot[p]] == 0)
+          fault($sformatf("write answer of slot %0d on port %0d, none out", ingress_arb_bdone_slot[p], p));
+        else out_wr[ingress_arb_bdone_slot[p]]--;
+      end
+    end
+
+    // lane W appends ahead of lane M in one list
+    for (int lane = 0; lane < 2; lane++)
+      if (optable_arb_append_valid[lane] === 1'b1)
+        entries[list_index(optable_arb_append_list[lane])].push_back(
+            lane == int'(LANE_W) ? cycle + 1 : cycle + longint'(MERGE_DELAY));
+  endfunction
+
+  always @(posedge clk) begin
+    if (recording) record(rst_n === 1'b1);
+    if (rst_n !== 1'b1) clear();
+    else update();
+    cycle++;
+  end
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
