@@ -284,10 +284,18 @@ per run from the flow's reports and fails on a missing report or a line it
 cannot read. Every layout runs alone with every core (`SYN_CORES` defaults to
 `nproc`).
 
-The runs below were made one at a time on 8 cores, on commit 8509b2f and, for
-`smie_regs`, `smie_keystore` and the parts, on commit 37619fa. The RTL and the flow
-configuration of every run are those of this tree. The last two ran beside
-niced test builds, which lengthened their wall times. Every run is routed with
+The runs below were made one at a time on 8 cores, on commit 8509b2f, on
+commit 37619fa (`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`,
+`arb_source`, `arb_group`) and on commit 16b1492 (`optable_wake`, `search_ctrl`,
+`optable_merge`, `search_feed`, `aes_last`, `aes_block`). The RTL of these
+commits is the same. Since then the arbiter change has touched
+`smie_arb.sv`, `smie_arb_group.sv`, `smie_arb_source.sv` and the list package
+`smie_list_pkg.sv`, so the rows of `arb_source` and `arb_group` are of the
+earlier arbiter. The op table parts read the list package too, but use none of
+what changed in it, and their netlists have not yet been compared with those of
+the current RTL. Several runs shared the machine with niced test builds, which
+lengthened their wall times. `optable_wake` stopped in its final report stage
+and was taken to the end from there. Every run is routed with
 every net connected and no router violation. Every run but `smie_keystore` has
 no negative setup or hold slack at either corner. `smie_keystore` ends with a
 hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
@@ -306,6 +314,12 @@ hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 | `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
 | `arb_group` | 6,049 | 0 | 689 | 5,812 | +806.4 / +1,464.2 | +53.6 / +37.8 | 13 | 5.4 | `make pnr-parts SYN_PARTS=arb_group` |
+| `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
+| `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
+| `optable_merge` | 8,068 | 0 | 763 | 8,320 | +850.4 / +1,247.2 | +52.5 / +48.8 | 20 | 7.7 | `make pnr-parts SYN_PARTS=optable_merge` |
+| `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 | 35 | 5.4 | `make pnr-parts SYN_PARTS=search_feed` |
+| `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +34.5 | 18 | 4.5 | `make pnr-parts SYN_PARTS=aes_last` |
+| `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 | 51 | 10.3 | `make pnr-parts SYN_PARTS=aes_block` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The table below gives every RTL module with the run that lays it out.
@@ -319,15 +333,17 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
-| `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | not yet run |
+| `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
-| `smie_optable_merge`, `smie_optable_wake`, `smie_optable_lists` | their own parts, also in `optable_small` | not yet run |
+| `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | yes, before the list package change |
+| `smie_optable_lists` | its own part, also in `optable_small` | not yet run |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
-| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
+| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | routed before the arbiter change only |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last` | not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
-| `smie_search_jobs`, `smie_search_ctrl`, `smie_search_feed`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
+| `smie_search_ctrl`, `smie_search_feed` | their own parts | yes |
+| `smie_search_jobs`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
 | `smie_search_aes` | `search_ahead`, its rounds in `aes_last` | not yet run |
 | `smie_search` | none whole (108,956 cells without S-boxes). Its compare stage, about 100 flops and a popcount, is in no run | no |
 | `smie_top`, `smie_rst_sync` | none. The glue is five cells and the unit instances, and laying it out would need abstracts of the units | no |
@@ -413,19 +429,19 @@ pass fails the run until it is removed from the list. No test is listed.
   grants for its other slots while those refusals last. No top-level test reaches
   these cases yet.
 - Layout misses its release figure. Seven whole-unit runs and the parts
-  `sbox_key`, `sbox_round`, `arb_source` and `arb_group` are routed with every figure met
+  `sbox_key`, `sbox_round`, `optable_wake`, `optable_merge`, `search_ctrl`,
+  `search_feed`, `aes_last` and `aes_block` are routed with every figure met
   (Layout). `smie_keystore` is routed with no router violation and positive
-  setup slack, but the flow's hold repair leaves -3.9 ps at BC, so its
-  run fails. It is the first layout of that unit, and no hold margin has been
-  tried yet. The first runs of `optable_wake` and `search_ctrl` stopped at pin
-  placement, because their dies at 40% utilization were too small for their
-  3,636 and 2,571 pins. `mk/pnr.mk` now gives both 20%, and neither has been
-  run to the end with it. The whole-unit runs of `smie_wpath` and `smie_ingress` and the
-  other runs of `make pnr-parts` have not been started, because each layout runs
-  alone and the two whole units here took 67 and 122 minutes beside test
-  builds. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
-  50,000 cells, and the top-level glue and the compare stage of `smie_search`
-  are in no layout run.
+  setup slack, but the flow's hold repair at no margin leaves -3.9 ps at BC, so
+  its run fails. `mk/pnr.mk` now repairs its hold with a margin of 20 ps, and
+  that run has not yet reached its end. The arbiter change since the layouts of
+  `arb_source` and `arb_group` means those two, and `arb_small`, must be run on
+  the current RTL. The whole-unit runs of `smie_wpath` and `smie_ingress` and
+  the parts `optable_small`, `optable_lists`, `search_ahead`, `search_jobs`,
+  `tweak_rest`, `mac_rest` and `arb_small` have not been run to the end,
+  because each layout runs alone. `mac_rest` (108,816 cells) and
+  `search_jobs` (66,067 cells) stay past 50,000 cells, and the top-level glue
+  and the compare stage of `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
