@@ -551,6 +551,12 @@ module smie_search_tb;
     repeat (count) @(posedge clk);
   endtask
 
+  // a bounded wait that ran out names itself, its bound and the cycle it began
+  function automatic void check_wait(bit ended, string name, int bound, int start);
+    check(ended, $sformatf(
+          "%s: not over within its bound of %0d cycles from cycle %0d", name, bound, start));
+  endfunction
+
   task automatic wait_candidates(int d, int count);
     int start = cycle;
     while (job_candidates[d] < count && job_live[d] && (cycle - start) < 1_000_000) @(posedge clk);

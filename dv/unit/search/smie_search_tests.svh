@@ -1,3 +1,10 @@
+// bounds of the waits on the engine and on the raw read request
+localparam int unsigned COMPARE_DEPTH = 22;
+// limit 1 has 513 candidates, one turn of 4,096, so the next is one pipeline depth away, 4x margin
+localparam int unsigned COMPARE_WAIT = 4 * COMPARE_DEPTH;
+// no candidate or other request goes first, so 3 cycles then 45 draws of the 70% ready (0.3^45)
+localparam int unsigned RAW_REQ_WAIT = 48;
+
 // prologue values and every candidate's tag against the reference
 task automatic test_prologue();
   int d = 2;
@@ -53,10 +60,13 @@ endtask
 // a forced second acceptance
 task automatic test_ambiguous();
   int d = 6;
+  int start;
   start_job(d, 50, random_address(), 1, '{301}, 0, 0, 0);
   wait_candidates(d, 200);
   force_window = 1'b1;
-  while (!u_dut.cmp_valid_q) @(posedge clk);
+  start = cycle;
+  while (!u_dut.cmp_valid_q && (cycle - start) < COMPARE_WAIT) @(posedge clk);
+  check_wait(u_dut.cmp_valid_q, "ambiguous: wait for the compare stage", COMPARE_WAIT, start);
   force u_dut.cand_accept = 1'b1;
   @(posedge clk);
   release u_dut.cand_accept;
@@ -140,6 +150,7 @@ endtask
 // events around the raw read
 task automatic test_stale_raw();
   int d = 3;
+  int start;
 
   // a write granted before the raw read does not count
   grant_min = 40;
@@ -176,7 +187,9 @@ task automatic test_stale_raw();
   // a write granted between the raw grant and its line
   raw_latency = 200;
   start_job(d, 14, random_address(), 1, '{68}, 0, 0, 0);
-  while (job_raw_reqs[d] == 0) @(posedge clk);
+  start = cycle;
+  while (job_raw_reqs[d] == 0 && (cycle - start) < RAW_REQ_WAIT) @(posedge clk);
+  check_wait(job_raw_reqs[d] != 0, "stale_raw: wait for the raw read request", RAW_REQ_WAIT, start);
   wait_cycles(40);
   inject_grant(OP_WRITE, job_line[d], 0, 1);
   wait_done(d, 3000);
@@ -230,13 +243,17 @@ endtask
 // take no event of them
 task automatic test_epoch();
   int d = 1;
+  int start;
 
   // a released job whose raw read is refused long after its end
   grant_min = 500;
   grant_max = 500;
   slot_closing[30] <= 1'b0;
   start_job(d, 30, random_address(), 1, '{70}, 0, 0, 0);
-  while (job_raw_reqs[d] == 0) @(posedge clk);
+  start = cycle;
+  while (job_raw_reqs[d] == 0 && (cycle - start) < RAW_REQ_WAIT) @(posedge clk);
+  check_wait(job_raw_reqs[d] != 0, "epoch: wait for the raw read of the released job", RAW_REQ_WAIT,
+             start);
   slot_closing[30] <= 1'b1;
   wait_cycles(6);
   check(job_done[d], "epoch: release ends the job before its raw read is answered");
@@ -245,7 +262,13 @@ task automatic test_epoch();
   grant_max = 12;
   for (int k = 0; k < 2; k++) begin
     start_job(d, 31 + k, random_address(), 1, '{71 + k}, 0, 0, 0);
-    while (job_raw_reqs[d] == 0 && job_live[d]) @(posedge clk);
+    start = cycle;
+    while (job_raw_reqs[d] == 0 && job_live[d] && (cycle - start) < RAW_REQ_WAIT) begin
+      @(posedge clk);
+    end
+    check_wait(job_raw_reqs[d] != 0 || !job_live[d], $sformatf(
+               "epoch: wait for the raw read of job %0d after the release", k + 2), RAW_REQ_WAIT,
+               start);
     check(job_raw_cycle[d] - job_cmd_cycle[d] <= 12, $sformatf(
           "epoch: job %0d after the release issued its raw read %0d cycles after the command",
           k + 2, job_raw_cycle[d] - job_cmd_cycle[d]));
@@ -260,7 +283,10 @@ task automatic test_epoch();
   grant_max = 150;
   raw_latency = 200;
   start_job(d, 33, random_address(), 1, '{80}, 0, 0, 0);
-  while (job_raw_reqs[d] == 0) @(posedge clk);
+  start = cycle;
+  while (job_raw_reqs[d] == 0 && (cycle - start) < RAW_REQ_WAIT) @(posedge clk);
+  check_wait(job_raw_reqs[d] != 0, "epoch: wait for the raw read of the granted released job",
+             RAW_REQ_WAIT, start);
   slot_closing[33] <= 1'b1;
   wait_cycles(6);
   slot_closing[33] <= 1'b0;
