@@ -1,9 +1,11 @@
-// bounds of the waits on the engine and on the raw read request
+// bounds of the waits on the engine and the maintenance requests
 localparam int unsigned COMPARE_DEPTH = 22;
 // limit 1 has 513 candidates, one turn of 4,096, so the next is one pipeline depth away, 4x margin
 localparam int unsigned COMPARE_WAIT = 4 * COMPARE_DEPTH;
 // no candidate or other request goes first, so 3 cycles then 45 draws of the 70% ready (0.3^45)
 localparam int unsigned RAW_REQ_WAIT = 48;
+// limit 1 alone takes 724 cycles from command to result, so the write-back asks sooner, 2x margin
+localparam int unsigned WBACK_REQ_WAIT = 2 * 724;
 
 // prologue values and every candidate's tag against the reference
 task automatic test_prologue();
@@ -202,12 +204,16 @@ endtask
 task automatic test_stale_wback();
   int d = 5;
   int slot = 21;
+  int start;
   bit seen;
 
   wback_min = 120;
   wback_max = 120;
   start_job(d, slot, random_address(), 1, '{321}, 0, 0, 0);
-  while (job_wb_reqs[d] == 0 && job_live[d]) @(posedge clk);
+  start = cycle;
+  while (job_wb_reqs[d] == 0 && job_live[d] && (cycle - start) < WBACK_REQ_WAIT) @(posedge clk);
+  check_wait(job_wb_reqs[d] != 0 || !job_live[d], "stale_wback: wait for the write-back request",
+             WBACK_REQ_WAIT, start);
   wait_cycles(10);
   check(!job_stale[d], "write-back of a fresh job is not marked stale");
   inject_grant(OP_WRITE, job_line[d], 0, 5);
@@ -225,7 +231,11 @@ task automatic test_stale_wback();
 
   // a release marks the write-back stale, and the refusal ends the job
   start_job(d, slot, random_address(), 1, '{322}, 0, 0, 0);
-  while (job_wb_reqs[d] == 0 && job_live[d]) @(posedge clk);
+  start = cycle;
+  while (job_wb_reqs[d] == 0 && job_live[d] && (cycle - start) < WBACK_REQ_WAIT) @(posedge clk);
+  check_wait(job_wb_reqs[d] != 0 || !job_live[d],
+             "stale_wback: wait for the write-back request of the released job", WBACK_REQ_WAIT,
+             start);
   wait_cycles(10);
   slot_closing[slot] <= 1'b1;
   wait_cycles(8);
