@@ -10,6 +10,10 @@ module smie_crypto_tb;
   localparam int unsigned INPUT_RLINE = 1;
   localparam int unsigned INPUT_WTAG = 2;
   localparam int unsigned MAX_CYCLES = 200_000;
+  // one line taken a cycle, offered in 60% of cycles and blocked in about a tenth, 4x margin
+  localparam int unsigned CYCLES_PER_LINE = 8;
+  // the blocked start holds every input for 12 cycles
+  localparam int unsigned BLOCKED_START = 12;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned IDLE_WORDS = ($bits(smie_mac_in_t) + 31) / 32;
 
@@ -370,6 +374,8 @@ module smie_crypto_tb;
     int unsigned tweaks_expected;
     int unsigned mac_expected;
     int unsigned block_left;
+    int unsigned input_start;
+    int unsigned input_bound;
     logic [NUM_INPUTS-1:0] valid;
 
     // keys and generations, loaded while the mac copy is blocked
@@ -446,8 +452,11 @@ module smie_crypto_tb;
     // mac inputs, held until taken
     mac_expected = mac_done + count;
     valid = '0;
-    block_left = (mode == MODE_BLOCKED) ? 12 : 0;
-    while (valid != '0 || pending[0].size() + pending[1].size() + pending[2].size() > 0) begin
+    block_left = (mode == MODE_BLOCKED) ? BLOCKED_START : 0;
+    input_start = cycle;
+    input_bound = BLOCKED_START + CYCLES_PER_LINE * count;
+    while ((valid != '0 || pending[0].size() + pending[1].size() + pending[2].size() > 0)
+           && (cycle - input_start) < input_bound) begin
       int unsigned taken;
       int unsigned highest;
       @(posedge clk);
@@ -494,6 +503,11 @@ module smie_crypto_tb;
       end
       input_valid <= valid;
     end
+    check(valid == '0 && pending[0].size() + pending[1].size() + pending[2].size() == 0, $sformatf(
+          "mac inputs: not all taken within the bound of %0d cycles from cycle %0d",
+          input_bound,
+          input_start
+          ));
     repeat (MAC_LATENCY + 2) @(posedge clk);
     check(mac_done == mac_expected, $sformatf("mac lines out %0d of %0d", mac_done, mac_expected));
   endtask
