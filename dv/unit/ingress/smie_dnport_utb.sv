@@ -6,6 +6,7 @@ module smie_dnport_utb
     input int unsigned cycle
 );
 
+  // a test holds a channel for at most 200 cycles (the write limit), 10x margin
   localparam int unsigned TIMEOUT = 2000;
 
   typedef enum int {
@@ -25,6 +26,12 @@ module smie_dnport_utb
       $display("FAIL cycle %0d: %s", cycle, what);
       if (stop_at_failure) $fatal(1, "stopped at the first failing check");
     end
+  endfunction
+
+  // a wait that passed its bound fails with its name, bound and start
+  function automatic void check_wait(input bit ended, input string name, input int unsigned start);
+    check(ended, $sformatf(
+          "%s: not over within its bound of %0d cycles from cycle %0d", name, TIMEOUT, start));
   endfunction
 
   function automatic logic [DATA_W-1:0] pattern(input int unsigned seed);
@@ -272,10 +279,14 @@ module smie_dnport_utb
 
   // the arbiter side holds the ar fifo credits
   task automatic dn_ar_push(input smie_ctx_t ctx);
+    int unsigned start;
     @(negedge clk);
-    while (dn_ar_pushed - dn_credits >= DN_AR_CREDITS) begin
+    start = cycle;
+    while (dn_ar_pushed - dn_credits >= DN_AR_CREDITS && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
     end
+    check_wait(dn_ar_pushed - dn_credits < DN_AR_CREDITS, "dn_ar_push: wait for an ar credit",
+               start);
     tweak_dnport_ar_valid = 1'b1;
     tweak_dnport_ar       = ctx;
     dn_ar_pushed++;
@@ -285,6 +296,7 @@ module smie_dnport_utb
 
   task automatic dn_r_send(input int unsigned op, input logic [DATA_W-1:0] data,
                            input logic [TAG_W-1:0] tag, input logic [RESP_W-1:0] resp);
+    int unsigned start;
     @(negedge clk);
     m_axi_rid    = OP_W'(op);
     m_axi_rdata  = data;
@@ -292,26 +304,31 @@ module smie_dnport_utb
     m_axi_rresp  = resp;
     m_axi_rlast  = 1'b1;
     m_axi_rvalid = 1'b1;
+    start        = cycle;
     #1;
-    while (!m_axi_rready) begin
+    while (!m_axi_rready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(m_axi_rready, "dn_r_send: wait for rready", start);
     @(posedge clk);
     #1;
     m_axi_rvalid = 1'b0;
   endtask
 
   task automatic dn_b_send(input int unsigned op, input logic [RESP_W-1:0] resp);
+    int unsigned start;
     @(negedge clk);
     m_axi_bid    = OP_W'(op);
     m_axi_bresp  = resp;
     m_axi_bvalid = 1'b1;
+    start        = cycle;
     #1;
-    while (!m_axi_bready) begin
+    while (!m_axi_bready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(m_axi_bready, "dn_b_send: wait for bready", start);
     @(posedge clk);
     #1;
     m_axi_bvalid = 1'b0;
@@ -319,16 +336,19 @@ module smie_dnport_utb
 
   task automatic dn_wline_send(input smie_ctx_t ctx, input logic [DATA_W-1:0] data,
                                input logic [TAG_W-1:0] tag);
+    int unsigned start;
     @(negedge clk);
     wpath_dnport_wline_valid = 1'b1;
     wpath_dnport_wline.ctx   = ctx;
     wpath_dnport_wline.data  = data;
     wpath_dnport_wline.tag   = tag;
+    start                    = cycle;
     #1;
-    while (!dnport_wpath_wline_ready) begin
+    while (!dnport_wpath_wline_ready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(dnport_wpath_wline_ready, "dn_wline_send: wait for the write line ready", start);
     @(posedge clk);
     #1;
     wpath_dnport_wline_valid = 1'b0;
