@@ -4,6 +4,7 @@ module smie_ingress_tb;
   import "DPI-C" function void smie_tb_status(input int failed);
 
   localparam int unsigned PORT = 2;
+  // a test holds a channel or an arrival for at most 40 cycles, 50x margin
   localparam int unsigned TIMEOUT = 2000;
   localparam int unsigned WATCHDOG = 50000;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -187,6 +188,12 @@ module smie_ingress_tb;
     end
   endfunction
 
+  // a wait that passed its bound fails with its name, bound and start
+  function automatic void check_wait(input bit ended, input string name, input int unsigned start);
+    check(ended, $sformatf(
+          "%s: not over within its bound of %0d cycles from cycle %0d", name, TIMEOUT, start));
+  endfunction
+
   function automatic logic [DATA_W-1:0] pattern(input int unsigned seed);
     logic [DATA_W-1:0] value;
     for (int w = 0; w < DATA_W / 32; w++) begin
@@ -281,6 +288,7 @@ module smie_ingress_tb;
   // master side drivers
   task automatic ar_send(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
                          input logic [LEN_W-1:0] len, input logic [SLOT_W-1:0] slot);
+    int unsigned start;
     @(negedge clk);
     s_axi_arid    = id;
     s_axi_araddr  = addr;
@@ -289,11 +297,13 @@ module smie_ingress_tb;
     s_axi_arsize  = SIZE_LINE;
     s_axi_arburst = BURST_INCR;
     s_axi_arvalid = 1'b1;
+    start         = cycle;
     #1;
-    while (!s_axi_arready) begin
+    while (!s_axi_arready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(s_axi_arready, "ar_send: wait for arready", start);
     @(posedge clk);
     #1;
     s_axi_arvalid = 1'b0;
@@ -301,6 +311,7 @@ module smie_ingress_tb;
 
   task automatic aw_send(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
                          input logic [LEN_W-1:0] len, input logic [SLOT_W-1:0] slot);
+    int unsigned start;
     @(negedge clk);
     s_axi_awid    = id;
     s_axi_awaddr  = addr;
@@ -309,11 +320,13 @@ module smie_ingress_tb;
     s_axi_awsize  = SIZE_LINE;
     s_axi_awburst = BURST_INCR;
     s_axi_awvalid = 1'b1;
+    start         = cycle;
     #1;
-    while (!s_axi_awready) begin
+    while (!s_axi_awready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(s_axi_awready, "aw_send: wait for awready", start);
     @(posedge clk);
     #1;
     s_axi_awvalid = 1'b0;
@@ -321,16 +334,19 @@ module smie_ingress_tb;
 
   task automatic w_send(input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb,
                         input logic last);
+    int unsigned start;
     @(negedge clk);
     s_axi_wdata  = data;
     s_axi_wstrb  = strb;
     s_axi_wlast  = last;
     s_axi_wvalid = 1'b1;
+    start        = cycle;
     #1;
-    while (!s_axi_wready) begin
+    while (!s_axi_wready && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
       #1;
     end
+    check_wait(s_axi_wready, "w_send: wait for wready", start);
     @(posedge clk);
     #1;
     s_axi_wvalid = 1'b0;
@@ -480,21 +496,25 @@ module smie_ingress_tb;
       s_axi_awvalid = 1'b1;
       fork
         begin
+          int unsigned start = cycle;
           #1;
-          while (!s_axi_arready) begin
+          while (!s_axi_arready && (cycle - start) < TIMEOUT) begin
             @(negedge clk);
             #1;
           end
+          check_wait(s_axi_arready, "first-cycle read: wait for arready", start);
           @(posedge clk);
           #1;
           s_axi_arvalid = 1'b0;
         end
         begin
+          int unsigned start = cycle;
           #1;
-          while (!s_axi_awready) begin
+          while (!s_axi_awready && (cycle - start) < TIMEOUT) begin
             @(negedge clk);
             #1;
           end
+          check_wait(s_axi_awready, "first-cycle write: wait for awready", start);
           @(posedge clk);
           #1;
           s_axi_awvalid = 1'b0;
@@ -745,9 +765,13 @@ module smie_ingress_tb;
         wait_cycles(k[0] ? 12 : k / 4);
       end
       for (int k = 0; k < int'(count); k++) begin
-        while (arrivals.size() <= k) begin
+        int unsigned start = cycle;
+        while (arrivals.size() <= k && (cycle - start) < TIMEOUT) begin
           @(posedge clk);
         end
+        check_wait(arrivals.size() > k, $sformatf("same_id_stream: wait for arrival %0d", k),
+                   start);
+        if (arrivals.size() <= k) break;
         verify_line(RD_TRK_W'(arrivals[k].trk), pattern(600 + k), RESP_OKAY, 1'b0, 6'd2, 1'b1);
       end
     join
@@ -862,27 +886,33 @@ module smie_ingress_tb;
           end
         end
       end
-      while (answered < singles) begin
-        while (next_arrival < arrivals.size()) begin
-          pending.push_back(arrivals[next_arrival]);
-          next_arrival++;
-        end
-        if (pending.size() > 0 && $urandom_range(0, 2) != 0) begin
-          int pick = $urandom_range(0, pending.size() - 1);
-          smie_req_t item = pending[pick];
-          int seq = int'(item.line - 34'h1_0000);
-          pending.delete(pick);
-          answered++;
-          if (item.kind == OP_READ) begin
-            verify_line(RD_TRK_W'(item.trk), pattern(seq), RESP_OKAY, 1'b0, item.slot, 1'b1);
-          end else begin
-            check(item.kind == ((seq % 4 == 1) ? OP_PWRITE : OP_WRITE), "write kind from strobes");
-            bmac_send(WR_TRK_W'(item.trk), (seq % 3 == 0) ? RESP_SLVERR : RESP_OKAY, item.slot,
-                      1'b1);
+      begin
+        int unsigned progress = cycle;
+        while (answered < singles && (cycle - progress) < TIMEOUT) begin
+          while (next_arrival < arrivals.size()) begin
+            pending.push_back(arrivals[next_arrival]);
+            next_arrival++;
+            progress = cycle;
           end
-        end else begin
-          @(posedge clk);
+          if (pending.size() > 0 && $urandom_range(0, 2) != 0) begin
+            int pick = $urandom_range(0, pending.size() - 1);
+            smie_req_t item = pending[pick];
+            int seq = int'(item.line - 34'h1_0000);
+            pending.delete(pick);
+            answered++;
+            if (item.kind == OP_READ) begin
+              verify_line(RD_TRK_W'(item.trk), pattern(seq), RESP_OKAY, 1'b0, item.slot, 1'b1);
+            end else begin
+              check(item.kind == ((seq % 4 == 1) ? OP_PWRITE : OP_WRITE),
+                    "write kind from strobes");
+              bmac_send(WR_TRK_W'(item.trk), (seq % 3 == 0) ? RESP_SLVERR : RESP_OKAY, item.slot,
+                        1'b1);
+            end
+          end else begin
+            @(posedge clk);
+          end
         end
+        check_wait(answered >= singles, "random_traffic: wait for the next arrival", progress);
       end
     join
     wait_r(read_beats);
