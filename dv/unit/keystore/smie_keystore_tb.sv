@@ -8,6 +8,8 @@ module smie_keystore_tb #(
   localparam int unsigned KEYUSE_W = 10;
   localparam int unsigned MAX_READER_LAG = 3;
   localparam int unsigned TIMEOUT_CYCLES = 2000;
+  // a command is taken in any cycle once the 64 rows are zeroized, 4x margin
+  localparam int unsigned CMD_WAIT = 4 * (NUM_SLOTS + 8);
 
   logic                                             clk;
   logic                                             rst_n;
@@ -289,6 +291,7 @@ module smie_keystore_tb #(
   task automatic issue(smie_ks_op_e op, int page, int slot, int domain = 0, int weight = 1,
                        int max_rd = 1, int max_wr = 1, bit [KEY_W-1:0] k1 = '0,
                        bit [KEY_W-1:0] k2 = '0);
+    longint unsigned start;
     cmd_valid  = 1'b1;
     cmd        = '0;
     cmd.op     = op;
@@ -303,7 +306,13 @@ module smie_keystore_tb #(
     check(!page_busy[page], $sformatf("page %0d issues with no command in progress", page));
     page_busy[page] = 1'b1;
     @(posedge clk);
-    while (!cmd_ready) @(posedge clk);
+    start = cycle;
+    while (!cmd_ready && (cycle - start) < CMD_WAIT) @(posedge clk);
+    check(cmd_ready, $sformatf(
+          "issue: wait for cmd_ready: not over within its bound of %0d cycles from cycle %0d",
+          CMD_WAIT,
+          start
+          ));
     @(negedge clk);
     cmd_valid = 1'b0;
     cmd       = '0;
