@@ -5,6 +5,8 @@ module smie_regs_tb #(
   import smie_regs_pkg::*;
 
   localparam int unsigned TIMEOUT_CYCLES = 2000;
+  // PREADY is low only in reset and while the 64 key rows are zeroized, 4x margin
+  localparam int unsigned PREADY_WAIT = 4 * (NUM_SLOTS + 8);
 
   logic                                                     clk;
   logic                                                     rst_n;
@@ -187,6 +189,10 @@ module smie_regs_tb #(
     forever #5 clk = ~clk;
   end
 
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
   // fault queue model, one queue of records per domain
   smie_fault_t fault_queue   [NUM_DOMAINS] [$];
   bit          fault_overflow[NUM_DOMAINS];
@@ -230,6 +236,7 @@ module smie_regs_tb #(
   task automatic apb(bit write, int page, logic [REG_OFFSET_W-1:0] offset,
                      logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                      output bit error, output int waits);
+    longint unsigned start;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -239,11 +246,16 @@ module smie_regs_tb #(
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
+    start   = cycle;
     @(posedge clk);
-    while (!pready) begin
+    while (!pready && waits < PREADY_WAIT) begin
       waits++;
       @(posedge clk);
     end
+    check(pready, {
+          $sformatf("apb: wait for pready at page %0d offset %h: ", page, offset),
+          $sformatf("not over within its bound of %0d cycles from cycle %0d", PREADY_WAIT, start)
+          });
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
