@@ -6,6 +6,8 @@ module smie_wrv_tb;
 
   localparam int unsigned CLK_HALF = 5;
   localparam int unsigned TIMEOUT = 2000;
+  // four ports share one beat a cycle round robin, so a beat waits at most 4 cycles, 4x margin
+  localparam int unsigned BEAT_WAIT = 16;
   localparam int unsigned BYTE_W = 8;
 
   logic clk;
@@ -425,12 +427,18 @@ module smie_wrv_tb;
   // beats of one port, in order, each held until taken
   task automatic send_beats(int unsigned port, int unsigned trks[$], logic [DATA_W-1:0] datas[$],
                             logic [STRB_W-1:0] strbs[$]);
+    int unsigned start;
     foreach (trks[i]) begin
       wbeat_valid[port] = 1'b1;
       wbeat_trk[port]   = WR_TRK_W'(trks[i]);
       wbeat_data[port]  = datas[i];
       wbeat_strb[port]  = strbs[i];
-      do @(posedge clk); while (!wbeat_ready[port]);
+      start             = cycle;
+      do @(posedge clk); while (!wbeat_ready[port] && (cycle - start) < BEAT_WAIT);
+      check(wbeat_ready[port], {
+            $sformatf("send_beats: wait for wbeat_ready of port %0d: ", port),
+            $sformatf("not over within its bound of %0d cycles from cycle %0d", BEAT_WAIT, start)
+            });
       #1;
     end
     wbeat_valid[port] = 1'b0;
