@@ -557,9 +557,13 @@ module smie_search_tb;
           "%s: not over within its bound of %0d cycles from cycle %0d", name, bound, start));
   endfunction
 
+  // one candidate a cycle, halved by one other job's turns, 2x margin, and 2,000 cycles to start
   task automatic wait_candidates(int d, int count);
     int start = cycle;
-    while (job_candidates[d] < count && job_live[d] && (cycle - start) < 1_000_000) @(posedge clk);
+    int bound = 4 * count + 2000;
+    while (job_candidates[d] < count && job_live[d] && (cycle - start) < bound) @(posedge clk);
+    check_wait(job_candidates[d] >= count || !job_live[d], $sformatf(
+               "wait for %0d candidates of job %0d", count, d), bound, start);
   endtask
 
   function automatic void expect_code(int d, smie_regs_correct_e code, string name,

@@ -6,6 +6,8 @@ localparam int unsigned COMPARE_WAIT = 4 * COMPARE_DEPTH;
 localparam int unsigned RAW_REQ_WAIT = 48;
 // limit 1 alone takes 724 cycles from command to result, so the write-back asks sooner, 2x margin
 localparam int unsigned WBACK_REQ_WAIT = 2 * 724;
+// three limit 2 jobs of 131,842 engine cycles, a 50-cycle switch per 4,096 candidates, 2x margin
+localparam int unsigned TURNS_WAIT = 2 * (3 * 131_842 + 50 * 3 * 131_329 / 4096);
 
 // prologue values and every candidate's tag against the reference
 task automatic test_prologue();
@@ -315,16 +317,20 @@ endtask
 task automatic test_turns();
   int switches = 0;
   int last = -1;
+  int start;
   start_job(1, 17, random_address(), 2, '{5, 300}, 0, 0, 509);
   start_job(5, 41, random_address(), 2, '{130, 200}, 0, 0, 509);
   start_job(3, 27, random_address(), 2, '{11, 140, 270, 400}, 0, 0, 509);
-  while ((job_live[1] || job_live[5] || job_live[3]) && cycle < 2_000_000) begin
+  start = cycle;
+  while ((job_live[1] || job_live[5] || job_live[3]) && (cycle - start) < TURNS_WAIT) begin
     @(posedge clk);
     if (u_dut.ctrl_jobs_busy && int'(u_dut.ctrl_jobs_active) != last) begin
       switches++;
       last = int'(u_dut.ctrl_jobs_active);
     end
   end
+  check_wait(!job_live[1] && !job_live[5] && !job_live[3], "turns: wait for the three results",
+             TURNS_WAIT, start);
   wait_cycles(40);
   expect_fixed(1, "weight 2 across blocks");
   expect_fixed(5, "weight 2 in one block");
