@@ -108,6 +108,8 @@ class smie_top_test extends smie_test;
   bit              [7:0] keys_seen[int];
   bit                    feeding  [4];
   int                    feed_limit = 8;
+  // a request is taken in a few cycles, and in 25 with four ports at the line rate, 8x margin
+  int                    take_bound = 200;
 
   function new(string name);
     super.new(name);
@@ -197,6 +199,24 @@ class smie_top_test extends smie_test;
     env.sb.check_closed();
     env.sb.check_memory();
     env.drain_faults();
+  endtask
+
+  // a wait that passed its bound
+  function void wait_failed(string what, longint bound, longint start);
+    env.error($sformatf(
+              "%s: not over within its bound of %0d cycles from cycle %0d", what, bound, start));
+  endfunction
+
+  task wait_taken(smie_axi_item item, longint bound, string what);
+    longint start = env.ctl.cycle;
+    while (!item.addr_done && env.ctl.cycle - start < bound) env.cycles(1);
+    if (!item.addr_done) wait_failed(what, bound, start);
+  endtask
+
+  task wait_answered(smie_axi_item item, longint bound, string what);
+    longint start = env.ctl.cycle;
+    while (!item.resp_done && env.ctl.cycle - start < bound) env.cycles(1);
+    if (!item.resp_done) wait_failed(what, bound, start);
   endtask
 endclass
 
@@ -447,7 +467,7 @@ class smie_key_reload_test extends smie_top_test;
     env.ddr.write_latency = 40;
     for (int p = 0; p < 4; p++)
       for (int i = 0; i < 5; i++) reads.push_back(env.read(p, 4, pools[4][8*p+i], i % 2));
-    foreach (reads[i]) while (!reads[i].addr_done) env.cycles(1);
+    foreach (reads[i]) wait_taken(reads[i], take_bound, $sformatf("AR of read %0d", i));
     env.cycles(16);
     in_flight = 0;
     foreach (reads[i]) if (!reads[i].resp_done) in_flight++;
@@ -1054,7 +1074,8 @@ class smie_latency_test extends smie_top_test;
     env.sb.measure_latency = 1'b1;
     for (int i = 0; i < 40; i++) begin
       smie_axi_item item = env.read(i % 4, 1, pools[1][i], i % 3);
-      while (!item.resp_done) env.cycles(1);
+      // memory latency, the 26-cycle release budget and 50 cycles to the downstream AR, 2x margin
+      wait_answered(item, 2 * (env.ddr.read_latency + 26 + 50), $sformatf("lone read %0d", i));
       env.cycles(3);
     end
     figures("unloaded", 26);
