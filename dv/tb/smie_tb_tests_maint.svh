@@ -228,8 +228,16 @@ class smie_maint_test extends smie_order_test;
     scrub_enable(1'b0);
     stopped = env.apb.done_cycle;
     env.cycles(40);
-    while (env.ddr.rd_inflight != 0) env.cycles(1);
+    wait_reads_back("reads in flight after the scrubber stopped");
     env.cycles(40);
+  endtask
+
+  // at most 128 reads in flight, answered one a cycle after the memory latency, 4x margin
+  task wait_reads_back(string what);
+    longint start = env.ctl.cycle;
+    longint bound = 4 * (env.ddr.read_latency + env.ddr.jitter + 128);
+    while (env.ddr.rd_inflight != 0 && env.ctl.cycle - start < bound) env.cycles(1);
+    if (env.ddr.rd_inflight != 0) wait_failed(what, bound, start);
   endtask
 
   // each traced scrub read is checked against the line the memory returned
@@ -1365,7 +1373,7 @@ class smie_scrub_regs_test extends smie_maint_test;
     if (env.has_scrub) wait_scrub_reads(20, start, "interval 0");
     env.apb.write(0, REG_SCRUB_CTRL, 32'd0);
     env.cycles(40);
-    while (env.ddr.rd_inflight != 0) env.cycles(1);
+    wait_reads_back("reads in flight after the scrubber was disabled");
     env.cycles(40);
     for (int i = 0; i < 4; i++) void'(env.read(i, 1, pools[1][i], 0));
     finish();
