@@ -217,7 +217,7 @@ class smie_model_m1_test extends smie_order_test;
     reads.push_back(env.read(1, 0, x, 0));
     reads.push_back(env.read(0, 1, x, 5));
     reads.push_back(env.read(0, 0, y, 5));
-    foreach (reads[i]) while (!reads[i].addr_done) env.cycles(1);
+    foreach (reads[i]) wait_taken(reads[i], take_bound, $sformatf("AR of read %0d", i));
     env.cycles(4);
 
     env.load_key(0, k1, k2);
@@ -329,7 +329,9 @@ class smie_model_m4_test extends smie_order_test;
     wait_landed(x, "the write of slot 4");
     queued_read  = env.read(1, 2, x, 3);
     queued_write = env.write(2, 2, x, 3);
-    while (arrival_of(x, 2) < 0) env.cycles(1);
+    start = env.ctl.cycle;
+    while (arrival_of(x, 2) < 0 && env.ctl.cycle - start < take_bound) env.cycles(1);
+    if (arrival_of(x, 2) < 0) wait_failed("arrival of the queued write", take_bound, start);
     env.cycles(10);
 
     start = env.ctl.cycle;
