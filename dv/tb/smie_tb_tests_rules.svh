@@ -88,7 +88,9 @@ class smie_drops_saturate_test extends smie_rules_test;
   endfunction
 
   task feed_reads(int port);
-    while (issued < target) begin
+    longint progress = env.ctl.cycle;
+    while (issued < target && env.ctl.cycle - progress < take_bound) begin
+      if (env.agents[port].ar_q.size() < 8) progress = env.ctl.cycle;
       while (issued < target && env.agents[port].ar_q.size() < 8) begin
         void'(env.read(port, Slot, unwritten(port, next_index[port]), next_index[port] % 32));
         next_index[port]++;
@@ -96,6 +98,8 @@ class smie_drops_saturate_test extends smie_rules_test;
       end
       env.cycles(1);
     end
+    if (issued < target)
+      wait_failed($sformatf("port %0d: wait for an AR to be taken", port), take_bound, progress);
   endtask
 
   // the drops lie between the failed reads answered and those arrived, less the 16 queued
