@@ -9,7 +9,9 @@ command result, and a scoreboard compares them. Tests are chosen with
 initial state with assertions on. ``mk/dv.mk`` lists every test with its seed.
 A test ends with a PASS or FAIL line. It is stopped at 50 errors, when the
 register interface hangs, or at its cycle watchdog, and with
-``+stop_at_failure`` at its first error.
+``+stop_at_failure`` at its first error. The waits of a test for a request to
+be taken, for an answer and for the reads in flight to return have cycle bounds
+of their own, and a wait that passes its bound is an error.
 
 Data path tests
 ---------------
@@ -1011,6 +1013,15 @@ bound checkers of its units. Expected values come from a model in the
 testbench or from the vectors. A testbench ends with one line of passed and
 failed checks or tests, and ``+stop_at_failure`` ends it at the first failing
 check.
+
+Every wait of a unit testbench on the design has a cycle bound of its own, and
+a wait that passes its bound fails with its name, the bound and the cycle it
+began. A bound is set from the figures of ``doc/design.rst`` (such as the
+22-cycle search pipeline, turns of 4,096 candidates, the 724 cycles of a limit
+1 job and the zeroization of 64 key rows) or from the longest hold a test
+makes, with a margin of at least two. A stalled job or handshake therefore
+fails at its bound. The key store, register block and write path testbenches
+have no cycle watchdog, so there the bounds are the only limit on a stall.
 
 .. list-table::
    :header-rows: 1

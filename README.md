@@ -442,12 +442,6 @@ pass fails the run until it is removed from the list. One test is listed:
   slots. At 8 entries the induction step had not finished after 12 minutes.
   That no merged operation is lost is argued from the proved invariants and the
   wake stage proof, not proved as a liveness property.
-- Three waits of the correction search testbench have no bound of their own,
-  the wait for the compare stage in `ambiguous` and for the raw read request in
-  `stale_raw` and `epoch`. A planted fault that stalls a job there is caught
-  only by the testbench's cycle watchdog at 4,000,000 cycles, which takes about
-  70 processor seconds of `make test-search-one`. No row of
-  `dv/mutants/mutants.tsv` stalls there.
 - The AMBIGUOUS result needs two acceptances, which no chosen data can give, so
   `top_search_ambiguous` forces the search's acceptance signal for one cycle.
 - The initializer keeps at most 48 lines in flight, which holds it to about
