@@ -6,6 +6,7 @@ module smie_dnport_utb
     input int unsigned cycle
 );
 
+  // a test holds a channel for at most 200 cycles (the write limit), 10x margin
   localparam int unsigned TIMEOUT = 2000;
 
   int unsigned errors;
@@ -236,10 +237,14 @@ module smie_dnport_utb
 
   // the arbiter side holds the ar fifo credits
   task automatic dn_ar_push(input smie_ctx_t ctx);
+    int unsigned start;
     @(negedge clk);
-    while (dn_ar_pushed - dn_credits >= DN_AR_CREDITS) begin
+    start = cycle;
+    while (dn_ar_pushed - dn_credits >= DN_AR_CREDITS && (cycle - start) < TIMEOUT) begin
       @(negedge clk);
     end
+    check_wait(dn_ar_pushed - dn_credits < DN_AR_CREDITS, "dn_ar_push: wait for an ar credit",
+               start);
     tweak_dnport_ar_valid = 1'b1;
     tweak_dnport_ar       = ctx;
     dn_ar_pushed++;
@@ -256,7 +261,7 @@ module smie_dnport_utb
     m_axi_rresp  = resp;
     m_axi_rlast  = 1'b1;
     m_axi_rvalid = 1'b1;
-    handshake(m_axi_rvalid, m_axi_rready);
+    handshake(m_axi_rvalid, m_axi_rready, "dn_r_send: wait for rready");
   endtask
 
   task automatic dn_b_send(input int unsigned op, input logic [RESP_W-1:0] resp);
@@ -264,7 +269,7 @@ module smie_dnport_utb
     m_axi_bid    = OP_W'(op);
     m_axi_bresp  = resp;
     m_axi_bvalid = 1'b1;
-    handshake(m_axi_bvalid, m_axi_bready);
+    handshake(m_axi_bvalid, m_axi_bready, "dn_b_send: wait for bready");
   endtask
 
   task automatic dn_wline_send(input smie_ctx_t ctx, input logic [DATA_W-1:0] data,
@@ -274,7 +279,8 @@ module smie_dnport_utb
     wpath_dnport_wline.ctx   = ctx;
     wpath_dnport_wline.data  = data;
     wpath_dnport_wline.tag   = tag;
-    handshake(wpath_dnport_wline_valid, dnport_wpath_wline_ready);
+    handshake(wpath_dnport_wline_valid, dnport_wpath_wline_ready,
+              "dn_wline_send: wait for the write line ready");
   endtask
 
   function automatic logic [TAG_W-1:0] dn_tag(input int unsigned seed);

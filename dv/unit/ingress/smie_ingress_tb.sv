@@ -4,6 +4,7 @@ module smie_ingress_tb;
   import "DPI-C" function void smie_tb_status(input int failed);
 
   localparam int unsigned PORT = 2;
+  // a test holds a channel or an arrival for at most 40 cycles, 50x margin
   localparam int unsigned TIMEOUT = 2000;
   localparam int unsigned WATCHDOG = 50000;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -258,7 +259,7 @@ module smie_ingress_tb;
     s_axi_arsize  = SIZE_LINE;
     s_axi_arburst = BURST_INCR;
     s_axi_arvalid = 1'b1;
-    handshake(s_axi_arvalid, s_axi_arready);
+    handshake(s_axi_arvalid, s_axi_arready, "ar_send: wait for arready");
   endtask
 
   task automatic aw_send(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
@@ -271,7 +272,7 @@ module smie_ingress_tb;
     s_axi_awsize  = SIZE_LINE;
     s_axi_awburst = BURST_INCR;
     s_axi_awvalid = 1'b1;
-    handshake(s_axi_awvalid, s_axi_awready);
+    handshake(s_axi_awvalid, s_axi_awready, "aw_send: wait for awready");
   endtask
 
   task automatic w_send(input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb,
@@ -281,7 +282,7 @@ module smie_ingress_tb;
     s_axi_wstrb  = strb;
     s_axi_wlast  = last;
     s_axi_wvalid = 1'b1;
-    handshake(s_axi_wvalid, s_axi_wready);
+    handshake(s_axi_wvalid, s_axi_wready, "w_send: wait for wready");
   endtask
 
   task automatic write_send(input logic [ID_W-1:0] id, input logic [LINE_W-1:0] line,
@@ -423,8 +424,8 @@ module smie_ingress_tb;
       s_axi_awuser  = 6'd12;
       s_axi_awvalid = 1'b1;
       fork
-        handshake(s_axi_arvalid, s_axi_arready);
-        handshake(s_axi_awvalid, s_axi_awready);
+        handshake(s_axi_arvalid, s_axi_arready, "first-cycle read: wait for arready");
+        handshake(s_axi_awvalid, s_axi_awready, "first-cycle write: wait for awready");
       join
     end
   endtask
@@ -671,9 +672,13 @@ module smie_ingress_tb;
         wait_cycles(k[0] ? 12 : k / 4);
       end
       for (int k = 0; k < int'(count); k++) begin
-        while (arrivals.size() <= k) begin
+        int unsigned start = cycle;
+        while (arrivals.size() <= k && (cycle - start) < TIMEOUT) begin
           @(posedge clk);
         end
+        check_wait(arrivals.size() > k, $sformatf("same_id_stream: wait for arrival %0d", k),
+                   start);
+        if (arrivals.size() <= k) break;
         verify_line(RD_TRK_W'(arrivals[k].trk), pattern(600 + k), RESP_OKAY, 1'b0, 6'd2, 1'b1);
       end
     join
@@ -788,27 +793,33 @@ module smie_ingress_tb;
           end
         end
       end
-      while (answered < singles) begin
-        while (next_arrival < arrivals.size()) begin
-          pending.push_back(arrivals[next_arrival]);
-          next_arrival++;
-        end
-        if (pending.size() > 0 && $urandom_range(0, 2) != 0) begin
-          int pick = $urandom_range(0, pending.size() - 1);
-          smie_req_t item = pending[pick];
-          int seq = int'(item.line - 34'h1_0000);
-          pending.delete(pick);
-          answered++;
-          if (item.kind == OP_READ) begin
-            verify_line(RD_TRK_W'(item.trk), pattern(seq), RESP_OKAY, 1'b0, item.slot, 1'b1);
-          end else begin
-            check(item.kind == ((seq % 4 == 1) ? OP_PWRITE : OP_WRITE), "write kind from strobes");
-            bmac_send(WR_TRK_W'(item.trk), (seq % 3 == 0) ? RESP_SLVERR : RESP_OKAY, item.slot,
-                      1'b1);
+      begin
+        int unsigned progress = cycle;
+        while (answered < singles && (cycle - progress) < TIMEOUT) begin
+          while (next_arrival < arrivals.size()) begin
+            pending.push_back(arrivals[next_arrival]);
+            next_arrival++;
+            progress = cycle;
           end
-        end else begin
-          @(posedge clk);
+          if (pending.size() > 0 && $urandom_range(0, 2) != 0) begin
+            int pick = $urandom_range(0, pending.size() - 1);
+            smie_req_t item = pending[pick];
+            int seq = int'(item.line - 34'h1_0000);
+            pending.delete(pick);
+            answered++;
+            if (item.kind == OP_READ) begin
+              verify_line(RD_TRK_W'(item.trk), pattern(seq), RESP_OKAY, 1'b0, item.slot, 1'b1);
+            end else begin
+              check(item.kind == ((seq % 4 == 1) ? OP_PWRITE : OP_WRITE),
+                    "write kind from strobes");
+              bmac_send(WR_TRK_W'(item.trk), (seq % 3 == 0) ? RESP_SLVERR : RESP_OKAY, item.slot,
+                        1'b1);
+            end
+          end else begin
+            @(posedge clk);
+          end
         end
+        check_wait(answered >= singles, "random_traffic: wait for the next arrival", progress);
       end
     join
     wait_r(read_beats);

@@ -1,4 +1,5 @@
-// included into the ingress and downstream port testbenches, which declare clk, cycle and errors
+// included into the ingress and downstream port testbenches, which declare clk, cycle, errors
+// and TIMEOUT
 
 typedef enum int {
   READY_ALWAYS,
@@ -37,13 +38,22 @@ task automatic wait_cycles(input int unsigned count);
   repeat (count) @(posedge clk);
 endtask
 
+// a wait that passed its bound fails with its name, bound and start
+function automatic void check_wait(input bit ended, input string name, input int unsigned start);
+  check(ended, $sformatf(
+        "%s: not over within its bound of %0d cycles from cycle %0d", name, TIMEOUT, start));
+endfunction
+
 // holds valid, raised by the caller after a falling edge, until the rising edge that takes it
-task automatic handshake(ref logic valid, const ref logic ready);
+task automatic handshake(ref logic valid, const ref logic ready, input string name);
+  int unsigned start;
+  start = cycle;
   #1;
-  while (!ready) begin
+  while (!ready && (cycle - start) < TIMEOUT) begin
     @(negedge clk);
     #1;
   end
+  check_wait(ready, name, start);
   @(posedge clk);
   #1;
   valid = 1'b0;
