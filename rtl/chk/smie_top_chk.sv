@@ -62,6 +62,18 @@ module smie_top_chk
   input logic [SLOT_W-1:0]                    optable_merge_slot_m1
 );
 
+  // A reset pulse between two clock edges is not seen by disable iff, so a property that spans
+  // the pulse is checked only once an edge has found the reset released.
+  logic edge_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_live_q <= 1'b0;
+    end else begin
+      edge_live_q <= 1'b1;
+    end
+  end
+
   localparam int unsigned CNT_W = 10;
 
   // outstanding upstream transactions per port
@@ -101,14 +113,15 @@ module smie_top_chk
     a_b_has_request :
     assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> (wr_open_q[port] != '0 || aw_fire));
 
-    // responses hold until taken
+    // responses hold until taken, unless a reset came between the two edges
     a_r_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid[port] && !s_axi_rready[port] |=>
-        s_axi_rvalid[port] && $stable(s_axi_rid[port]) && $stable(s_axi_rresp[port]) && $stable(s_axi_rdata[port]));
+      s_axi_rvalid[port] && !s_axi_rready[port] |=> !edge_live_q ||
+        (s_axi_rvalid[port] && $stable(s_axi_rid[port]) && $stable(s_axi_rresp[port]) && $stable(s_axi_rdata[port])));
     a_b_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid[port] && !s_axi_bready[port] |=> s_axi_bvalid[port] && $stable(s_axi_bid[port]));
+      s_axi_bvalid[port] && !s_axi_bready[port] |=> !edge_live_q ||
+        (s_axi_bvalid[port] && $stable(s_axi_bid[port])));
 
     // closed while the key store zeroizes
     a_closed_until_ready :
