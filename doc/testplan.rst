@@ -1921,8 +1921,9 @@ processor seconds to build from an empty cache
 (``make build/dv/default/smie_tb``). With the unit models of
 ``make test`` in the cache, the unchanged unit copies of
 ``--rows M05,M07,M08,M09,M15,M32`` took 71 processor seconds and the rows 6 to
-48 each. The two waived rows run the op table suite on both seeds and rebuild
-most of its model, about 250 processor seconds each (``--rows M29``).
+48 each. The two waived rows run the op table suite on seed 1 only, because
+their faults write past the ends of arrays that nothing reads, so a second seed
+adds no chance of a kill, and rebuild most of its model (``--rows M29``).
 
 Gate-level tests
 ----------------
