@@ -1418,6 +1418,10 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
        requester deficit and slot deficit never fall below zero. Three read
        ports of weight 1 then join, and over the next 10,000 cycles the port
        receives at least 0.9 of the MAC slots it is owed
+   * - ``groups_alone``
+     - A port alone with reads of slots 1, 17 and 41, in three groups, receives
+       at least 0.9 MAC slots per cycle over 4,000 cycles (0.949 on seeds 1
+       and 2, 0.987 with one slot)
    * - ``pwrite_vs_read``
      - A weight-1 port of partial writes and a weight-1 port of reads, both
        saturating, receive MAC slots within 5% of each other over 10,000 cycles

@@ -1023,6 +1023,7 @@ module smie_optarb_tb;
         "release_maint_wait",
         "release_maint_marked",
         "pwrite_alone",
+        "groups_alone",
         "pwrite_vs_read"
     }
     :

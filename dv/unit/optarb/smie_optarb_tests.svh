@@ -1177,6 +1177,23 @@ task automatic test_pwrite_vs_read();
   drain(20000);
 endtask
 
+// A port alone whose slots sit in three groups is picked in nearly every cycle, about 0.95
+// against 0.99 with one slot.
+task automatic test_groups_alone();
+  real rate;
+  saturate_ports('{3});
+  cfg[0].slots = '{1, 17, 41};
+  cfg[0].enable = 1'b1;
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  rate = share(src_cost[0], 4000);
+  $display("  groups_alone: %0d mac slots in 4000 cycles, rate %0.3f", src_cost[0], rate);
+  if (rate < 0.9) fail("a port alone with slots in three groups below 0.9 picks per cycle");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1209,6 +1226,7 @@ task automatic run_test(string name);
     "release_maint_wait": test_release_maint_wait();
     "release_maint_marked": test_release_maint_marked();
     "pwrite_alone": test_pwrite_alone();
+    "groups_alone": test_groups_alone();
     "pwrite_vs_read": test_pwrite_vs_read();
     default: fail($sformatf("unknown test %s", name));
   endcase
