@@ -292,11 +292,10 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        change. With the change, port 0 capped for 40 cycles out of every 80
        leaves port 1 at 0.83, against 1.10 without it
      - Major
-     - None in the RTL. The change was not taken. The RTL shows no such debt.
-       After 20,000 cycles of partial writes alone, port 1 receives at least
-       1.68 of its share once the other sources join (port weights 2, 1, 2 and
-       2, seed 190)
-     - ``top_fairness_debt``
+     - The arbiter change of rows 32 and 33 charges a pick made alone only
+       down to zero. Port 1 then receives at least 1.036 of its share once the
+       other sources join (port weights 2, 1, 2 and 2, seed 197)
+     - ``top_fairness_debt``, ``pwrite_alone`` in ``make test-optarb``
    * - 31
      - The arbiter text said that a positive balance is kept up to one quantum
        when a source or slot runs dry, while the refill clears it

@@ -438,7 +438,10 @@ falls outside that window's own bounds.
 Each run below was made alone on the default build (``build/dv/default/smie_tb``
 with ``+TEST=top_fairness`` and the seed, as ``make test-top`` runs seed 54).
 Port 2 (weight 2) has the lowest share in every run. Maintenance was backlogged
-in at most 180 of the 20,000 cycles.
+in at most 180 of the 20,000 cycles. The table was measured before the arbiter
+change of the refill tier and the lone-pick charge. With the current arbiter,
+seed 54 (``make test``) gives port 2 0.921, handshake bounds of 0.846 to 1.041,
+and a late count of 0.900 (port 3).
 
 .. list-table::
    :header-rows: 1
@@ -583,14 +586,16 @@ receive at least 0.90 of its share in every window. The test prints the share of
 every source after the others join and in the first window, and the lowest share
 of every port.
 
-With seed 197 port 1 received 7,114 MAC slots while alone, 3,557 partial
-writes, and was backlogged in 7,561 of the 20,000 cycles. The other sources were
-all backlogged 82 cycles after they started. After that port 1 received 1.682 of
-its share in its lowest window (1.698 in the first window) and was backlogged in
-13,771 of the 20,000 cycles, so it carried no debt. The lowest shares of ports
-0, 2 and 3 were 0.912, 0.917 and 0.926. The maintenance source received 0.838 of
-its share over the 20,000 cycles. It is no port, so the target does not apply to
-it. Why port 1 received more than its share has not been examined.
+With seed 197 (``make test``) port 1 received 7,114 MAC slots while alone,
+3,557 partial writes, and was backlogged in 7,561 of the 20,000 cycles. The
+other sources were all backlogged 83 cycles after they started. After that
+port 1 received 1.036 of its share in its lowest window and 1.100 over the
+20,000 cycles, ports 0, 2 and 3 about 0.99, and the maintenance source 0.916.
+Before the arbiter charged a pick made alone only down to zero, the same case
+(then with seed 190) left port 1 at the deficit floor of -256, where its picks
+were no longer charged, and it received 1.682 of its share in its lowest
+window while ports 0, 2 and 3 received 0.912 to 0.926 and the maintenance
+source 0.838 (``doc/design_review.rst``, rows 32 and 33).
 
 Hot line
 ~~~~~~~~

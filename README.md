@@ -138,19 +138,19 @@ targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.963 | `make test` (`top_throughput`) |
-| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.966 | `make test` (`top_throughput_pool`) |
+| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.964 | `make test` (`top_throughput`) |
+| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.963 | `make test` (`top_throughput_pool`) |
 | Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
-| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 28 worst, 24.0 mean | `make test` (`top_latency`) |
-| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 90.8% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
-| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 168.2% (seed 197) | `make test` (`top_fairness_debt`) |
+| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 24.0 mean | `make test` (`top_latency`) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 92.1% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
+| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 103.6% (seed 197) | `make test` (`top_fairness_debt`) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level, commit 42d31b3 | | 22,372,038 (605 CPU seconds) | `make search-w3` |
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
-| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 45 worst over 40 jobs (seed 160), bound there 228 | `make test` (`top_search_fixed_wait_load`) |
-| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.101 lines per cycle | `make test` (`top_init_rate`) |
+| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 45 worst over 40 jobs (seed 160), bound there 253 | `make test` (`top_search_fixed_wait_load`) |
+| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.099 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f867b4b, 2026-12-21 | at most 30 minutes | 22.6 minutes, 163.4 CPU minutes (test 46.4, planted faults 108.6), beside niced test builds | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
@@ -159,10 +159,9 @@ The fairness figures come from a grant monitor bound to the arbiter, which
 counts the picks and the ready-list entries at its ports (`doc/testplan.rst`,
 Fairness). It counts a request as waiting from its append to a ready list,
 where the specification counts it from seven cycles after acceptance, which the
-arbiter does not see. Seeds 154 and 254, run alone on the same build, give
-92.2% and 90.9% for port 2. The bounds that `top_fairness` still takes from the
-port handshakes, 84.4% to 99.6% for port 2 with seed 54, hold the monitor's
-figure in every window.
+arbiter does not see. The bounds that `top_fairness` still takes from the port
+handshakes, 84.6% to 104.1% for port 2 with seed 54, hold the monitor's figure
+in every window.
 
 ### Synthesis
 
@@ -398,19 +397,18 @@ Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. No test is listed.
 
-- Fairness passes with a margin of under 1% and rests on the grant monitor's
+- Fairness passes with a margin of about 2% and rests on the grant monitor's
   reading of backlogged. The specification counts a request from seven cycles
   after its acceptance, and the monitor, which sees only the arbiter's ports,
   counts it from its append to a ready list. Requests wait 4 to 60 cycles from
-  arrival to append (10th to 90th percentile over the ports), for the merge or
-  for a line or ID predecessor, so the monitor leaves out part of the waiting
-  that the specification counts. With seeds 54, 154 and 254 port 2 (weight 2) receives 0.908, 0.922
-  and 0.909 of its share in its lowest window. Counting every request that is
-  seven cycles past acceptance and not yet appended as waiting, which counts
-  too much, gives 0.923, 0.935 and 0.922 for ports 1 to 3. Counting a merged
-  request only from five cycles after its append, which leaves out the waits
-  at the merge, gives port 1 0.892, 0.907 and 0.884, below its handshake
-  bounds with two of the seeds.
+  arrival to append (10th to 90th percentile over the ports, measured before
+  the arbiter change), for the merge or for a line or ID predecessor, so the
+  monitor leaves out part of the waiting that the specification counts. With
+  seed 54 (`make test`) port 2 (weight 2) receives 0.921 of its share in its
+  lowest window. Counting a merged request only from five cycles after its
+  append, which leaves out the waits at the merge, gives ports 1 and 3 0.901
+  and 0.900. Seeds 154 and 254 were run only before the arbiter change (0.922
+  and 0.909 then, against 0.908 with seed 54).
 - The arbiter gives a refill pick first to a requester that the refill makes
   positive, and charges a pick made alone only down to zero, so that a weight-1
   source of partial writes neither builds a debt while alone nor runs into debt
