@@ -358,17 +358,13 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit f867b4b `make test` (run by `.ci/run`) ends with 124,298 passed and
-0 failed checks, and `top_fairness` fails as a listed known issue. The unit
-testbenches count individual checks (crypto 99,209, key store and registers
-24,032, correction search 609, register header 218) or tests (ingress and
-downstream port 24, op table and arbiter 29 on each of two seeds, write path
-and read verifier 17), and the top-level suite counts 105 tests on the default
-build and 27 on the minimal build. The two-sided fairness measure that
-followed on commit e22e08f changes only `top_fairness`, which still fails as
-listed. The grant monitor that followed makes `top_fairness` pass and adds
-`top_fairness_debt`, and the suite has not been run as a whole since.
-`make lint` and `make elab` are
+On commit 1c96924 `make test` (run by `.ci/run`) ends with 125,692 passed and
+0 failed checks, and no test is listed as failing. The unit testbenches count
+individual checks (crypto 99,304, key store and registers 25,291, correction
+search 634, register header 218) or tests (ingress and downstream port 24, op
+table and arbiter 32 on each of two seeds, write path and read verifier 17),
+and the top-level suite counts 113 tests on the default build and 27 on the
+minimal build. `make lint` and `make elab` are
 clean on both builds. The false-correction bound of `doc/collision.rst` is
 3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3, computed from the
 formula on that page with no make target.
@@ -452,6 +448,11 @@ pass fails the run until it is removed from the list. No test is listed.
   rebuilding the top-level model for each row. On two cores that comes to
   about 100 minutes of wall time, against 72 minutes measured at 117 CPU
   minutes. Nothing has yet been done to cut it.
+- A reset pulse that falls between two clock edges is not seen by
+  `disable iff`, so a bound property that spans an edge (`|=>`) can fire
+  across such a pulse. `smie_top_chk` guards its two response-hold properties
+  against it, after `top_reset_state` on the minimal build hit one. The other
+  21 such properties of the bound checkers have no guard, and none has fired.
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
