@@ -152,7 +152,7 @@ targets are the requirements' figures.
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 206 cycles plus the later MAC input cycles (`doc/interface.rst`) | 45 worst over 40 jobs (seed 160), bound there 253 | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.099 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f867b4b, 2026-12-21 | at most 30 minutes | 22.6 minutes, 163.4 CPU minutes (test 46.4, planted faults 108.6), beside niced test builds | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 1c96924, 2026-12-21 | at most 30 minutes | 23.4 minutes, 131.2 CPU minutes (test 69.2, planted faults 53.4), with a paused layout and a niced proof run beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figures come from a grant monitor bound to the arbiter, which
@@ -369,9 +369,9 @@ clean on both builds. The false-correction bound of `doc/collision.rst` is
 3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3, computed from the
 formula on that page with no make target.
 
-On commit f867b4b `make coverage` measures 100.0% of the counted lines (2,737) and 100.0% of the
-branches (1,079) of `rtl/*.sv` over every test suite, after four waivers of 13
-counters with their reasons in `dv/coverage_waivers.txt`, and every one of the
+On commit 1c96924 `make coverage` measures 100.0% of the counted lines (2,742) and 100.0% of the
+branches (1,075) of `rtl/*.sv` over every test suite, after one waiver with its
+reason in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
 block and branch counters, as `doc/testplan.rst` defines them. Expression and
 toggle coverage are not measured. `make formal` runs nine proofs: the FIFO, the
@@ -381,7 +381,7 @@ order per line and per ID, single answers, the list bound and the merge into a
 freed entry, at 4 entries and 2 slots), every one unbounded, at the sizes
 listed in `doc/testplan.rst`. `make mutants` kills 46 of the 49 planted faults
 with the one test each row names. M26 is proved equivalent and M29 and M58 are
-waived.
+waived. These figures are from the `.ci/run` of commit 1c96924.
 
 `make model` ran the two Murphi models in six scenarios, all without error, in
 about 10.5 minutes on 2 threads (`doc/ordering.rst` gives the states and rules
@@ -446,12 +446,12 @@ pass fails the run until it is removed from the list. No test is listed.
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
   been simulated. Every unit netlist passes its own top-level test
   (`make gate-units`).
-- The processor time of `.ci/run` has grown to 163.4 CPU minutes on commit
-  f867b4b (measured beside niced test builds, which share the cores), from
-  143.1 on commit d0066f1. The planted faults take 108.6 of them, almost all in
-  rebuilding the top-level model for each row. On two cores that comes to
-  about 100 minutes of wall time, against 72 minutes measured at 117 CPU
-  minutes. Nothing has yet been done to cut it.
+- `.ci/run` took 131.2 CPU minutes on commit 1c96924 (8 cores), under the
+  150 of the budget with little room. The planted faults now build the
+  unchanged copy first and reuse its objects, and build top-level rows without
+  counters at -O0, which took them from 108.6 to 53.4 CPU minutes. The tests
+  took 69.2, up from 46.4, with the new top-level tests. It has not been run on
+  two cores since.
 - A reset pulse that falls between two clock edges is not seen by
   `disable iff`, so a bound property that spans an edge (`|=>`) can fire
   across such a pulse. `smie_top_chk` guards its two response-hold properties
