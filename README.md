@@ -383,13 +383,10 @@ listed in `doc/testplan.rst`. `make mutants` kills 46 of the 49 planted faults
 with the one test each row names. M26 is proved equivalent and M29 and M58 are
 waived. These figures are from the `.ci/run` of commit 1c96924.
 
-`make model` ran the two Murphi models in six scenarios, all without error, in
-about 10.5 minutes on 2 threads (`doc/ordering.rst` gives the states and rules
-of each). The models have since been rewritten to clear their records with one
-`undefine`. On this tree `make model` gave the same states and rules in the
-four message scenarios, and a single run of pipeline scenario 2 did too, while
-pipeline scenario 1 ran out of its 300 s beside a layout, so the target has
-not passed as a whole since the rewrite.
+`make model` runs the two Murphi models in six scenarios, all without error,
+with the states and rules that `doc/ordering.rst` gives for each, in about 9
+minutes on 2 threads on commit bbe8e43, after the models were rewritten to
+clear their records with one `undefine`.
 
 ## Known issues
 
