@@ -384,8 +384,8 @@ with the one test each row names. M26 is proved equivalent and M29 and M58 are
 waived. These figures are from the `.ci/run` of commit 1c96924.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
-with the states and rules that `doc/ordering.rst` gives for each, in about 9
-minutes on 2 threads on commit bbe8e43, after the models were rewritten to
+with the states and rules that `doc/ordering.rst` gives for each, in 10.4
+minutes on 2 threads on commit 302d3a9, after the models were rewritten to
 clear their records with one `undefine`.
 
 ## Known issues
