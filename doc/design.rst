@@ -87,11 +87,27 @@ Ingress and merge
 Each ingress stamps an arrival with the free-running 16-bit time of the op table
 (``optable_ingress_time``) and queues it in arrival order. The read and the
 write arrival queues of a port hold 32 and 16 entries, one for each tracker, so
-an arrival never waits for room. The merge compares the timestamps of the five
-source heads with a wrap-safe subtraction, takes the oldest, and breaks ties by
-lower source. Within one port a write arriving in the same cycle as a read is
-presented first. The wrap-safe compare gives the limit on waiting arrivals
-stated in ``doc/interface.rst``.
+an arrival never waits for room. The two queues feed a two-entry output queue
+in arrival order, and a write arriving in the same cycle as a read goes first.
+Each source presents its head (the oldest arrival not yet merged) and the
+arrival time of the request behind it (next). The next of a port is the second
+entry of its output queue, or when that entry is empty, the older of the read
+and write arrival queue heads. A request not yet visible in any of these was
+stamped in the current or the previous cycle and is younger than every head,
+which the output register makes at least two cycles old. The maintenance source
+presents no next, because its next request is stamped when it is taken.
+
+The merge takes up to two arrivals per cycle on two lanes. Lane 0 takes the
+oldest head, comparing the timestamps of the five heads with a wrap-safe
+subtraction and breaking ties by lower source. Lane 1 takes the oldest of the
+other four heads when it is older than the next of lane 0's source (ties again
+to the lower source) and names another line than lane 0's head. It idles
+otherwise. Both lanes then take the two oldest waiting arrivals of the engine,
+so arrivals still merge in arrival order, and the two arrivals of one cycle
+come from different sources and lines and have neither a hazard link nor an ID
+link between them. The ten line equalities between the five heads are compared
+in parallel with the timestamps. The wrap-safe compare gives the limit on
+waiting arrivals stated in ``doc/interface.rst``.
 
 A tracker is taken at the request handshake and stays taken until the upstream
 response handshake. Its response enters the R or B output buffer of the port
@@ -133,7 +149,7 @@ Ready lists
 
 The ready lists are FIFO lists threaded through the entries. There is one list
 for each source, slot and class (960 lists), one write-back list for each slot
-and one refusal list, 1,025 in all. Every entry of a list has the same MAC
+and one refusal list for each source, 1,029 in all. Every entry of a list has the same MAC
 cost, credits and cap, so the arbiter needs only the number of entries of each
 list and never the kind of its head.
 
@@ -148,28 +164,34 @@ Write-back     none            OP_WBACK         1         Write tag, write queue
 
 Costs, credits and caps of the Partial class are those of OP_PWRITE for a port
 and of OP_RAW for the maintenance source. Maintenance operations are not capped.
-A ready entry with the refused mark joins the refusal list instead of its class
-list. A release waits for every maintenance operation of its slot, so at most
+A ready entry with the refused mark joins the refusal list of its source instead
+of its class list. A release waits for every maintenance operation of its slot, so at most
 one unmarked write-back of a slot is ungranted at any time. The write-back
 target is still a list, so the arbiter treats every class alike. The list of an
 entry is fixed in merge stage 1 from its source, slot, kind and refused mark,
 and the list index is class x 320 + source x 64 + slot, then 960 + slot for
-write-backs and 1,024 for refusals.
+write-backs and 1,024 + source for refusals. Every list is written by one
+source (write-backs come only from the maintenance source), so the two merge
+lanes of a cycle never append to the same list.
 
 =====================  ===========  ===================================================
 Table                  Size         Access per cycle
 =====================  ===========  ===================================================
-Head                   1,025 x 8    Read by g0, written by g1 and by both append lanes
-Tail                   1,025 x 8    Read and written by both append lanes, read by g1
-Nonempty               1,025 x 1    As the head table
-Next                   256 x 8      Written by both append lanes, read by g0 and g1
+Head                   1,029 x 8    Read by g0, written by g1 and by the three append lanes
+Tail                   1,029 x 8    Read and written by the three append lanes, read by g1
+Nonempty               1,029 x 1    As the head table
+Next                   256 x 8      Written by the three append lanes, read by g0 and g1
 Pending                256 x 1      Set by any number of wakes, one cleared by w0
 =====================  ===========  ===================================================
 
+The append lanes are W (wake stage w2), M0 and M1 (merge stage 1, lanes 0 and
+1). Within one list lane W goes first. M0 and M1 never meet in one list, so a
+list takes at most two appends per cycle, W and one merge lane.
+
 The head and tail tables are larger than 4,096 bits and still stay in flops,
-because they take up to three writes per cycle (two appends and the head
+because they take up to four writes per cycle (three appends and the head
 advance) where ``smie_ram_1r1w`` has one write port, and g1 reads the tail in
-the same cycle as both lanes. The next table takes two writes per cycle. The
+the same cycle as the three lanes. The next table takes three writes per cycle. The
 line and ID compare arrays (256 x 34 and 256 x 12) compare every entry in every
 cycle and are flops for the same reason. The line compare array is the largest
 flop array.
@@ -187,15 +209,17 @@ Queued     In its list (class, write-back or refusal list)
 Granted    Popped by grant stage g0, live until it completes
 =========  ===========================================================
 
-Each cycle the op table takes one merge, up to four completions and one pick.
+Each cycle the op table takes up to two merges, up to four completions and one
+pick.
 Their effects on the entries at the clock edge are listed below. All of them
 read the registered state of the cycle.
 
 =========================  ==========================================================
 Event                      Effect
 =========================  ==========================================================
-Merge stage 1              Writes the entry and its links. An entry without links
-                           is appended on lane M, or made pending (see below)
+Merge stage 1, each lane   Writes the entry and its links. An entry without links
+                           is appended on its lane (M0 or M1), or made pending
+                           (see below)
 Completion (up to four)    Frees the entry and clears the hazard wait of its
                            hazard successor
 Pick, grant stage g0       Marks the popped entry granted and clears its ID tail
@@ -209,7 +233,7 @@ Wake stage w0              Takes the waiting ID successor of the entry in w1 whe
 Wake stage w1              Reads the list of the entry, and clears the ID wait of
                            its ID successor when that successor waits on the append
 Wake stage w2              Appends the entry on lane W
-Append (lane W or lane M)  Marks the entry queued and raises the count of its list
+Append (W, M0 or M1)       Marks the entry queued and raises the count of its list
                            in the arbiter at the same edge
 Link cleared               A parked entry whose last wait cleared in this cycle
                            becomes pending, unless w0 takes it in that cycle
@@ -222,15 +246,15 @@ on the append is therefore released when the predecessor is in w1, and w0 takes
 such a successor in the next cycle ahead of the round robin, so a chain of
 same-ID requests of one list leaves a hazard behind at one entry per cycle.
 Merge stage 1 resolves a same-list ID predecessor from its registered state. A
-predecessor that is queued or in w2 lets the new entry append on lane M in the
-same cycle, because lane W goes ahead of lane M in one list. A predecessor in
+predecessor that is queued or in w2 lets the new entry append on its merge lane
+in the same cycle, because lane W goes ahead of the merge lanes in one list. A predecessor in
 w1 makes the new entry pending without a link. Otherwise the link is set and
 released by the predecessor's w1. An ID link to another list is dropped when
 the predecessor is granted and otherwise released by its g1.
 
-Both lanes can append in one cycle. When both append to a list whose only entry
-g1 pops in the same cycle, the lane-W entry becomes the head and the lane-M
-entry follows it.
+All three lanes can append in one cycle. When lane W and a merge lane append to
+a list whose only entry g1 pops in the same cycle, the lane-W entry becomes the
+head and the merge-lane entry follows it.
 
 Wakes are level changes of per-entry bits and not messages, so none is lost. A
 completion clears the hazard wait of one entry, g1 and w1 clear the ID wait of
@@ -239,40 +263,53 @@ bits or on the two bits of one entry. The entry becomes pending at the edge
 where its last wait clears, whichever event clears it, and the pending bit
 stays set until w0 takes it. In the worst cycle four completions clear four
 hazard waits, g1 and w1 clear one ID wait each, lane W appends one entry and
-merge stage 1 appends a ready arrival on lane M. The entries concerned are
+merge stage 1 appends a ready arrival on each of M0 and M1. The entries concerned are
 distinct, and the pending ones drain one per cycle. A merge cannot lose a wake
 either, because every release event that merge stage 1 could miss (a
 completion, a grant, an entry in w1) is read from its registered state in that
 stage, and a link is set only to a predecessor whose release still lies ahead.
 
-The wake stages take at most one entry per cycle, which is enough because every
-entry becomes ready once and arrivals merge at most one per cycle. A pending
+The wake stages take at most one entry per cycle while the merge can take two.
+This is enough because every entry passes the wake stages at most once and is
+then picked, and a2 picks one entry per cycle, so over any interval the wake
+stages have to carry no more entries than the picks of that interval plus the
+entries pending at its start, which are at most 256. Entries without a link,
+which are most arrivals, bypass the wake stages on their merge lane. A pending
 entry waits at most 256 cycles behind the round-robin pointer, or longer only
 while w0 serves same-ID chains, which are bounded by the entries behind them.
 
 Merge stages
 ^^^^^^^^^^^^
 
-The merge takes two stages. Stage 0 compares against the registered table and
-takes the refused mark from the closing bit of the slot, one cycle after the
-arrival is accepted. Stage 1 writes the entry, its links, its refused mark and
-its list. Stage 0 forwards two events of its own cycle. An arrival in stage 1
-with the same line or ID group is the predecessor, and an entry completing in
-this cycle is no hazard predecessor. Stage 1 drops a hazard link whose
+The merge takes two stages, each with two lanes. Stage 0 compares each lane
+against the registered table and takes the refused mark from the closing bit of
+the slot, one cycle after the arrival is accepted. Stage 1 writes the entries,
+their links, refused marks and lists. Stage 0 forwards two events of its own
+cycle. An arrival in either lane of stage 1 with the same line or ID group is
+the predecessor, and an entry completing in this cycle is no hazard
+predecessor. The two lanes of stage 1 differ in line and in source, so at most
+one of them matches a lane of stage 0 on the line and at most one on the ID
+group. The two lanes of one stage need no compare with each other. Stage 1 drops a hazard link whose
 predecessor completes in its cycle and resolves the ID link as described above.
 The refused mark is needed for safety as well as progress, because the
 registered live query can miss an entry still in the merge stages when a release
 frees its slot. The models behind these rules are described in
 ``doc/ordering.rst``.
 
-The free entry for the next arrival is found one cycle ahead of its use and
-held in ``alloc_op_q``. An arrival is taken only in a cycle in which an entry is
-held, so a full table stops the merge. A completion frees its entry at the end
+Two free entries for the next arrivals are found one cycle ahead of their use
+and held in ``alloc_op_q[0]`` and ``alloc_op_q[1]``. A register that gave its
+entry away (or holds none) is loaded at the edge, register 0 with the lowest
+free entry and register 1 with the highest, from the entries that are free and
+neither held nor in a merge stage. When only one such entry exists, register 0
+takes it and register 1 stays empty. Lane 0 uses register 0 when it holds an
+entry and register 1 otherwise, and lane 1 uses the other one. An arrival is
+taken on lane 0 only in a cycle in which an entry is held and on lane 1 only
+when both are held, so a full table stops the merge. A completion frees its entry at the end
 of its c1 cycle, which is the cycle after the completion input, or for a
 refusal the cycle after g1. The search sees the entry free in the next cycle
 and holds it at the end of that cycle, so the first cycle in which the freed
 entry can take an arrival is c1 + 2. When no entry was held in c1, because the
-table was full, the oldest waiting arrival is taken in c1 + 2.
+table was full, the oldest waiting arrival is taken in c1 + 2 on lane 0.
 
 =============================  ================================================
 Completion event               Operations completed
@@ -289,7 +326,7 @@ these:
 
 - a valid entry without the refused mark,
 - a valid maintenance entry, with or without the mark,
-- a maintenance arrival in merge stage 0 or 1,
+- a maintenance arrival in either lane of merge stage 0 or 1,
 - a request in the output register of the maintenance source or in the request
   register of one of its clients (``maint_optable_slot_pending``).
 
@@ -328,9 +365,9 @@ and the grant output.
 Arbiter
 ~~~~~~~
 
-The arbiter keeps a count of the queued entries of every list (1,025 counts of
-9 bits). The counts are flops, because two appends and one pick update them in
-every cycle. A count rises at the edge of an append and falls at the edge after
+The arbiter keeps a count of the queued entries of every list (1,029 counts of
+9 bits). The counts are flops, because three appends and one pick update them in
+every cycle, and one count can rise by two (lane W and a merge lane). A count rises at the edge of an append and falls at the edge after
 the pick (``pick_q``), and a2 subtracts the picks not yet counted, so it is
 exact for the picks without any window. A list can therefore be picked in
 consecutive cycles for as long as its count stays above zero, and grant stage
@@ -347,33 +384,45 @@ Stage  Inputs                               Output register
 a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered in this cycle     slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
-a2     Source candidates, refusal list,     ``pick_q``
-       the picks of the last three cycles
+a2     Source candidates, the picks of     ``pick_q``
+       the last three cycles
 =====  ===================================  =====================================
 
-In a0 every slot leaf marks its nonempty lists as normal or refusal candidates.
-A list is a refusal candidate when its slot is not usable (unbound, without a
-key, or closing) or, for a write-back list, when the stale bit of its slot (the
-level of the job recorded for the slot) is set. It is a normal candidate when
-its slot is usable and without a key-load hold, its cap and credits have room as
-registered, and (for a write-back list) the stale bit is clear. The leaf takes a
-refusal first and otherwise turns round robin over its normal classes. The group
-then chooses a slot among its eight in round-robin order within the first
+In a0 every slot leaf marks each nonempty list as a refusal, normal or late
+candidate. A list is a refusal candidate when its slot is not usable (unbound,
+without a key, or closing) or, for a write-back list, when the stale bit of its
+slot (the level of the job recorded for the slot) is set. It is a normal
+candidate when its slot is usable and without a key-load hold, its cap and
+credits have room as registered, and (for a write-back list) the stale bit is
+clear. It is a late candidate when it would be normal but its cap or its
+credits have no room as registered. The leaf turns round robin over its refusal
+and normal classes alike, and offers a late class only when it has neither. The
+group then chooses a slot among its eight in round-robin order within the first
 nonempty tier of these:
 
-1. slots with a refusal,
-2. slots with a positive deficit,
-3. slots whose deficit would be positive after a refill (above minus the slot's
-   quantum),
-4. any slot with a normal candidate.
+1. slots with a refusal or normal candidate and a positive deficit,
+2. slots with a refusal or normal candidate whose deficit would be positive
+   after a refill (above minus the slot's quantum),
+3. any slot with a refusal or normal candidate,
+4. any slot with a late candidate.
 
-a1 chooses among the eight group candidates of a source by the same tiers. A
-candidate carries its list, the list count saturated at 7, whether its source
-had a slot with a normal candidate and a positive deficit, whether it had one
-that a refill would make positive, and whether it was the only normal candidate
-of its source. Slots without a normal candidate count in none of these. a2 does
-not use the second of these, because it tiers its own pick on the requester
+a1 chooses by the same tiers among the eight group candidates of a source and
+the refusal list of the source, which takes part as a ninth candidate with a
+deficit of its own and a quantum of one. A candidate carries its list, the list
+count saturated at 7, whether it is a refusal or late, whether its source had a
+refusal or normal candidate with a positive deficit, whether it had one that a
+refill would make positive, and whether it was the only refusal or normal
+candidate of its source. Late candidates count in none of these. a2 does not
+use the second of these, because it tiers its own pick on the requester
 deficits.
+
+The late tier keeps a slot that has reached its cap, or a class without
+credits, in the candidate registers as long as its source has nothing else to
+offer. a2 checks the cap and the credits exactly in every cycle, so the slot is
+picked in the first cycle its room returns, instead of three cycles later when
+the registered room has passed through a0 and a1. A late candidate is offered
+only when its group or source has no other candidate, so it never displaces
+one.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -382,13 +431,14 @@ the shares. The class turn of a slot advances only at a pick of the slot, so
 that its reads and writes share its grants even when one class is offered more
 often.
 
-a2 serves six requesters: the five source candidates and the refusal list. A
-requester is eligible when its candidate passes the exact checks below, and the
-refusal list when its count minus a pick of it in flight is above zero. The
-choice is a deficit round robin over the six, with the port weights, the
-maintenance weight and a weight of one for the refusal list. A normal pick is
-charged its MAC cost and a refusal is charged one slot, so refusals take their
-requester's share and never more. Among eligible requesters a positive deficit
+a2 serves five requesters, the source candidates. A requester is eligible when
+its candidate passes the exact checks below. The choice is a deficit round
+robin over the five, with the port weights and the maintenance weight. A normal
+pick is charged its MAC cost and a refusal is charged one slot, to the source
+and to the slot (or to the source's refusal list), so refusals take a share of
+their own source and slot and never more. A source's refusals and its normal
+work take turns in its slot and group choices, so neither holds back the
+other. Among eligible requesters a positive deficit
 goes first in round-robin order. When no eligible requester is positive but a
 requester with a candidate still is, the pick is made among the eligible ones
 without a refill, so that a candidate that misses a check for a cycle keeps
@@ -399,14 +449,15 @@ eligible one when none is. The refill pick must respect the refilled deficits,
 because a requester whose charge exceeds its quantum (a weight-1 source of
 partial writes) would otherwise take the refill picks in turn with the others
 and run into debt that it never repays, and would receive more than its share
-while the others receive less. A source offers its refusals ahead of its
-normal candidates, so the refusals of one source wait only for that source's
-turn.
+while the others receive less.
 
 A pick made while no other requester has a candidate is charged only down to
 zero, and a deficit that is already negative keeps its value. A source has a
-candidate when its a1 register holds one, normal or refusal, and the refusal
-list when its count is above zero. Nothing is owed to the others while they
+candidate when its a1 register holds a refusal or normal candidate, or a late
+candidate that passes the exact checks in this cycle. A late candidate that
+fails them counts as no candidate, so a source at its cap neither holds back
+the refill nor keeps a positive balance through it, as the share definition
+owes it nothing while it has no room. Nothing is owed to the others while they
 have no work, so a source that sends partial writes alone carries no debt into
 the time when the others return.
 
@@ -416,9 +467,10 @@ needs its slot usable and without hold as they are now, the stale bit clear for
 a write-back, the slot's current cap above its outstanding count plus a capped
 pick in ``pick_q`` of the same slot and cap, the credits of the class above a
 pick in ``pick_q`` that takes the same credit, a meter of at least one token
-and ``keystore_arb_tweak_block`` low. A refusal candidate must still meet the
-condition that made it one in a0: its slot not usable, or for a write-back the
-stale bit set. A candidate that fails is not picked in this cycle, and its
+and ``keystore_arb_tweak_block`` low, and a late candidate is checked in the
+same way. A refusal candidate must still meet the condition that made it one in
+a0: its slot not usable, or for a write-back the stale bit set. A candidate of
+a refusal list needs only its count. A candidate that fails is not picked in this cycle, and its
 source offers another candidate in the next. A normal candidate whose slot has
 become unusable or whose write-back has become stale is therefore never picked
 as normal.
@@ -435,9 +487,11 @@ operation. A normal pick needs all of these:
 - at least one token in the MAC-slot meter,
 - ``keystore_arb_tweak_block`` low.
 
-The slot deficits of a source are charged the MAC cost of a normal pick when
-``pick_q`` is valid, and all slots of the source are refilled at a pick whose
-source had no slot with a positive deficit. A pick whose slot was the only
+The slot deficits of a source are charged the MAC cost of a normal pick, or one
+for a refusal, when ``pick_q`` is valid, and all slots of the source with its
+refusal list are refilled at a pick whose source had no refusal or normal
+candidate with a positive deficit. An unusable slot is refilled with the
+quantum of the weight in its slot table entry. A pick whose slot was the only
 normal candidate of its source is charged only down to zero, like a requester
 alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
 slot choice can lag the charge by up to three picks, and several picks in a row
@@ -485,17 +539,20 @@ report gives only the worst path into each unit.
      - Longest path
      - Levels
    * - a0
-     - Count nonzero, eligibility, class turn, tiered eight-way round robin, candidate select
-     - 27
+     - Count nonzero, eligibility, class turn, four-tier eight-way round robin, candidate select
+     - 28
    * - a1
-     - Tiered eight-way round robin, candidate select
-     - 19
+     - Four-tier nine-way round robin, candidate select
+     - 20
    * - a2
      - Cap compare and slot select, count against three picks, tiered six-way deficit round robin, pick select
      - 29
+   * - Merge select
+     - Wrap-safe time compares of five heads and a next, line equalities, lane select
+     - 18
    * - m0
-     - Line compare (34 bits), tail and forward masks, 256-way encode
-     - 20
+     - Line compare (34 bits), tail and forward masks of two stage-1 lanes, 256-way encode
+     - 21
    * - m1
      - Predecessor state read (256 to 1), list compare, link and append decode
      - 24
@@ -506,10 +563,10 @@ report gives only the worst path into each unit.
      - List of the entry (256 to 1)
      - 12
    * - w2
-     - Tail read (1,025 to 1), lane order, next and tail write decode
-     - 22
+     - Tail read (1,029 to 1), order of three lanes, next and tail write decode
+     - 23
    * - g0
-     - Head read (1,025 to 1) or next read (256 to 1), select, state update decode
+     - Head read (1,029 to 1) or next read (256 to 1), select, state update decode
      - 20
    * - g1
      - Head advance, entry fields (256 to 1), slot domain and generation (64 to 1)
@@ -547,7 +604,8 @@ When the list picked in g0 is the list popped by g1 in the same cycle, g0 takes
 arbiter picks a list in two consecutive cycles only when its count was at least
 two, so that entry is already linked. An entry appended to a list is in
 ``pick_q`` four cycles after its append at the earliest (a0, a1, a2), a request
-that arrives ready is in ``pick_q`` six cycles after its arrival, and a
+that is taken by either merge lane without a link is in ``pick_q`` six cycles
+after it is taken, and a
 same-ID successor in another list is in ``pick_q`` no earlier than eight cycles
 after its predecessor.
 
@@ -643,7 +701,7 @@ downstream port files DN_WRITE.
 Downstream port
 ~~~~~~~~~~~~~~~
 
-The AR queue (16 entries) issues reads while fewer than 128 are outstanding. The
+The AR queue (32 entries) issues reads while fewer than 128 are outstanding. The
 R register slice feeds the MAC input and back-pressures the memory only when the
 MAC input is given to a merge or blocked for a key write. The slot of each read
 is kept by op index from AR issue. Tagged lines from the write queue are split
@@ -746,7 +804,7 @@ pipeline, and one left by a release from the host page (see `Epochs`_). These
 limits do not reserve op table entries. The upstream trackers hold at most 192
 entries (128 reads and 64 writes), and the clients above at most 73. A granted
 write-back keeps its entry until its downstream B and is bounded only by the
-write path (16 write tags, 64 write queue entries and 64 downstream writes).
+write path (32 write tags, 64 write queue entries and 64 downstream writes).
 The table can therefore fill, and arrivals then wait for a free entry (see
 `Progress`_).
 
@@ -1037,11 +1095,11 @@ granted, which is why the pipeline needs no stall.
      - At merge
      - At completion
    * - AR queue credit
-     - 16
+     - 32
      - At pick of OP_READ, OP_PWRITE, OP_SCRUB, OP_RAW
      - When the AR leaves the queue
    * - Write-tag queue credit
-     - 16
+     - 32
      - At pick of OP_WRITE, OP_INIT, OP_WBACK
      - When the head enters the MAC
    * - Write queue credit
@@ -1077,6 +1135,18 @@ granted, which is why the pipeline needs no stall.
      - cap 2
      - Cost at normal pick
      - One token per cycle
+
+An AR or write-tag credit is taken at the edge after the pick and comes back
+about 17 cycles later when nothing waits: 13 cycles to the queue, the pop, and
+the registered return. 32 credits therefore carry one pick per cycle of a
+single class with about 15 cycles to spare for waits at the queue head. A
+write-tag head waits for room in the three-entry output queue to the MAC, whose
+write-tag input comes after merges and returned lines, and a head that reads
+the write data buffer (OP_WRITE) also waits in a cycle in which a verified
+partial write reads the buffer for its merge. Both waits are bounded by the
+meter, which offers the MAC at most one line per cycle plus its cap of 2, and by
+the spread of the memory latency, so they stay within the spare credits. Init
+lines and write-backs do not read the buffer.
 
 A partial write holds its write-queue credit through its read, and no
 downstream write credit, so partial writes waiting on the memory do not block
@@ -1221,8 +1291,8 @@ layout trial at reduced size). The other units are written for the defaults.
 
 The list table follows from the sources and slots: ``CLASS_LISTS`` =
 ``NUM_SRCS`` x ``NUM_SLOTS`` lists per class, ``NUM_LISTS`` = 3 x
-``CLASS_LISTS`` + ``NUM_SLOTS`` + 1 and ``LIST_INDEX_W`` =
-``$clog2(NUM_LISTS)`` (320, 1,025 and 11 by default). A list index places
+``CLASS_LISTS`` + ``NUM_SLOTS`` + ``NUM_SRCS`` and ``LIST_INDEX_W`` =
+``$clog2(NUM_LISTS)`` (320, 1,029 and 11 by default). A list index places
 {source, slot} after the class base, which is why the slot count must be a
 power of two. An arbiter group holds eight slots. A table with fewer than eight
 slots is one group, which only a build without the arbiter can use.
@@ -1289,14 +1359,14 @@ predecessors and its refusal pick, none of which waits on the release. Same-line
 requests of other slots can lengthen the release in this way.
 
 Refusals and normal picks share one deficit round robin in a2, in which each
-refusal is charged one slot to its source, or to the refusal list when it comes
-from there. A requester with an eligible candidate is therefore picked within
-one round of the six requesters, and a flood of refusals from one source or in
-the refusal list takes only that requester's share. Within a source the a0 and
-a1 pointers advance at every offer, so every list of the source with a
-candidate is offered within a bounded number of cycles. A refusal candidate of
-a released slot is thus picked in bounded time even while another master keeps
-the refusal list full, and the release completes.
+refusal is charged one slot to its source. A requester with an eligible
+candidate is therefore picked within one round of the five requesters, and a
+flood of refusals from one source takes only that source's share. Within a
+source the a0 and a1 pointers advance at every offer and refusals share the
+slot and group tiers with normal candidates, so every list of the source with a
+refusal or normal candidate is offered within a bounded number of cycles. A
+refusal candidate of a released slot is thus picked in bounded time even while
+another master keeps its own refusal list full, and the release completes.
 
 The oldest live operation therefore waits for nothing but resources held by
 granted operations, which finish without further grants, and it is granted or

@@ -428,10 +428,12 @@ slot is free, and its full cost is charged at the grant, so a partial write is
 not starved by single-slot operations. Requests of one port, slot and class
 (read, full write or partial write) can be granted in consecutive cycles, so a
 single port and slot can reach the full line rate, and so can a stream of
-same-ID requests of one port, slot and class. A request whose same-ID
+same-ID requests of one port, slot and class. Reads alone, or full writes
+alone, are granted one line per cycle. A request whose same-ID
 predecessor is of another slot or class is granted no earlier than eight cycles
-after that predecessor's grant. A refusal is charged one MAC slot to its port in
-the deficit round robin, although it uses none. The caps ``max_rd`` and
+after that predecessor's grant. A refusal is charged one MAC slot to its port and
+to its slot in the deficit round robin, although it uses none, and a port's
+refusals and its other requests take turns for the port's grants by slot. The caps ``max_rd`` and
 ``max_wr`` limit the operations of one slot that are granted and not yet
 answered upstream. A read counts from its grant to its R handshake, and a write
 from its grant to its B handshake. Maintenance operations are not capped. A new

@@ -63,3 +63,8 @@ test-optarb-list:
 .PHONY: arb-share
 arb-share:
 	@python3 dv/unit/optarb/smie_arb_share.py $(if $(ARB_CASE),--case $(ARB_CASE))
+
+# cycle model of the merge lanes, credits and arbiter, run outside CI
+.PHONY: merge-share
+merge-share:
+	@python3 dv/unit/optarb/smie_merge_share.py $(if $(MERGE_CASE),--case $(MERGE_CASE))
