@@ -270,11 +270,12 @@ completion, a grant, an entry in w1) is read from its registered state in that
 stage, and a link is set only to a predecessor whose release still lies ahead.
 
 The wake stages take at most one entry per cycle while the merge can take two.
-This is enough because every entry passes the wake stages at most once and is
-then picked, and a2 picks one entry per cycle, so over any interval the wake
-stages have to carry no more entries than the picks of that interval plus the
-entries pending at its start, which are at most 256. Entries without a link,
-which are most arrivals, bypass the wake stages on their merge lane. A pending
+Entries without a link, which are most arrivals, bypass the wake stages on
+their merge lane. Every other entry passes the wake stages once and is then
+picked, at most one pick per cycle, so over a long interval the wake stages
+carry no more entries than are picked. A burst of wakes (four completions in one
+cycle, for example) leaves at most 256 entries pending, and they drain one per
+cycle. A pending
 entry waits at most 256 cycles behind the round-robin pointer, or longer only
 while w0 serves same-ID chains, which are bounded by the entries behind them.
 
@@ -300,8 +301,9 @@ Two free entries for the next arrivals are found one cycle ahead of their use
 and held in ``alloc_op_q[0]`` and ``alloc_op_q[1]``. A register that gave its
 entry away (or holds none) is loaded at the edge, register 0 with the lowest
 free entry and register 1 with the highest, from the entries that are free and
-neither held nor in a merge stage. When only one such entry exists, register 0
-takes it and register 1 stays empty. Lane 0 uses register 0 when it holds an
+neither held nor in a merge stage. Only the registers that need loading are
+loaded. When a single such entry exists, it goes to register 0 if register 0 is
+loading and otherwise to register 1. Lane 0 uses register 0 when it holds an
 entry and register 1 otherwise, and lane 1 uses the other one. An arrival is
 taken on lane 0 only in a cycle in which an entry is held and on lane 1 only
 when both are held, so a full table stops the merge. A completion frees its entry at the end
@@ -492,7 +494,7 @@ for a refusal, when ``pick_q`` is valid, and all slots of the source with its
 refusal list are refilled at a pick whose source had no refusal or normal
 candidate with a positive deficit. An unusable slot is refilled with the
 quantum of the weight in its slot table entry. A pick whose slot was the only
-normal candidate of its source is charged only down to zero, like a requester
+refusal or normal candidate of its source is charged only down to zero, like a requester
 alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
 slot choice can lag the charge by up to three picks, and several picks in a row
 can each refill. A refill sets a positive deficit of a requester or slot with a
@@ -545,7 +547,7 @@ report gives only the worst path into each unit.
      - Four-tier nine-way round robin, candidate select
      - 20
    * - a2
-     - Cap compare and slot select, count against three picks, tiered six-way deficit round robin, pick select
+     - Cap compare and slot select, count against three picks, tiered five-way deficit round robin, pick select
      - 29
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
@@ -605,9 +607,10 @@ arbiter picks a list in two consecutive cycles only when its count was at least
 two, so that entry is already linked. An entry appended to a list is in
 ``pick_q`` four cycles after its append at the earliest (a0, a1, a2), a request
 that is taken by either merge lane without a link is in ``pick_q`` six cycles
-after it is taken, and a
-same-ID successor in another list is in ``pick_q`` no earlier than eight cycles
-after its predecessor.
+after it is taken, and a same-ID successor in another list that merged before
+its predecessor's pick is in ``pick_q`` no earlier than eight cycles after its
+predecessor. A successor that merges after that pick drops its ID link and can
+be in ``pick_q`` five cycles after its predecessor.
 
 MAC pipeline
 ~~~~~~~~~~~~
@@ -1039,12 +1042,12 @@ the write-back's write tag leaves the write-tag queue. A new job of the domain
 waits for that read before its raw read is requested, because its raw line would
 otherwise overwrite the corrected line. The wait starts at the write-back's
 grant. The write tag enters the write-tag queue 11 cycles later, behind at most
-15 write tags, and leaves it when the three-entry output stage ahead of the MAC
+31 write tags, and leaves it when the three-entry output stage ahead of the MAC
 input has room. Each write tag ahead enters the MAC in a cycle without a merge,
 a returned line or a key-write block. At the write-back's grant at most 32
-merges and 144 reads (128 downstream and 16 in the AR queue) can be waiting to
-enter the MAC ahead of it. The wait therefore ends within 12 + 18 + 32 + 144 =
-206 cycles of the grant, plus one cycle for each line of a read granted after
+merges and 160 reads (128 downstream and 32 in the AR queue) can be waiting to
+enter the MAC ahead of it. The wait therefore ends within 12 + 34 + 32 + 160 =
+238 cycles of the grant, plus one cycle for each line of a read granted after
 the write-back that enters the MAC ahead of the write tag and up to 3 cycles for
 each key write meanwhile. A second line store (4,096 flops) would remove the
 wait and is not built, because the wait follows only a FIXED result and delays
@@ -1143,10 +1146,13 @@ single class with about 15 cycles to spare for waits at the queue head. A
 write-tag head waits for room in the three-entry output queue to the MAC, whose
 write-tag input comes after merges and returned lines, and a head that reads
 the write data buffer (OP_WRITE) also waits in a cycle in which a verified
-partial write reads the buffer for its merge. Both waits are bounded by the
-meter, which offers the MAC at most one line per cycle plus its cap of 2, and by
-the spread of the memory latency, so they stay within the spare credits. Init
-lines and write-backs do not read the buffer.
+partial write reads the buffer for its merge. Returned lines go ahead of write
+tags at the MAC input, and a read uses its MAC slot about 140 cycles after its
+grant while a write uses it about 14 cycles after, so after a run of reads the
+write tags can wait for up to 128 returned lines and the write-tag credits run
+out. Write picks then stop until the returned lines have passed, and the MAC
+stays busy with those lines, so no line rate is lost. Init lines and
+write-backs do not read the buffer.
 
 A partial write holds its write-queue credit through its read, and no
 downstream write credit, so partial writes waiting on the memory do not block
@@ -1323,8 +1329,9 @@ The argument orders live operations by merge order.
      - Grant of the entries queued ahead in the same list, which are ready and
        wait only for the resources of a pick
    * - Refusal pick
-     - The two links above and the turn of its requester in the a2 deficit
-       round robin
+     - The two links above, the turn of its slot (or of its source's refusal
+       list) in the slot and group choices of its source, and the turn of its
+       source in the a2 deficit round robin
    * - Normal pick
      - Hold, cap, credits, meter, tweak block and the turn of its source
    * - Granted operation
@@ -1366,7 +1373,12 @@ source the a0 and a1 pointers advance at every offer and refusals share the
 slot and group tiers with normal candidates, so every list of the source with a
 refusal or normal candidate is offered within a bounded number of cycles. A
 refusal candidate of a released slot is thus picked in bounded time even while
-another master keeps its own refusal list full, and the release completes.
+another master keeps its own refusal list full, and the release completes. The
+bound follows the slot quanta of the source, because a released slot takes its
+turns among the other slots of its source. A released slot of quantum 1 beside
+a busy slot of quantum 255 of the same source is refused about once in 256
+picks of the source, so a release of a slot with many queued requests can take
+tens of thousands of cycles.
 
 The oldest live operation therefore waits for nothing but resources held by
 granted operations, which finish without further grants, and it is granted or

@@ -426,14 +426,20 @@ quantum per round. Grants are metered so that the MAC pipeline is offered at
 most one line per cycle on average. Any operation may be granted while one MAC
 slot is free, and its full cost is charged at the grant, so a partial write is
 not starved by single-slot operations. Requests of one port, slot and class
-(read, full write or partial write) can be granted in consecutive cycles, so a
-single port and slot can reach the full line rate, and so can a stream of
-same-ID requests of one port, slot and class. Reads alone, or full writes
-alone, are granted one line per cycle. A request whose same-ID
-predecessor is of another slot or class is granted no earlier than eight cycles
-after that predecessor's grant. A refusal is charged one MAC slot to its port and
-to its slot in the deficit round robin, although it uses none, and a port's
-refusals and its other requests take turns for the port's grants by slot. The caps ``max_rd`` and
+(read, full write or partial write) can be granted in consecutive cycles, and
+so can a stream of same-ID requests of one port, slot and class, so a single
+port, slot or ID stream is held back only by its trackers (32 reads and 16
+writes per port, each held from its request to its response handshake). Reads
+alone, or full writes alone, from the four ports are granted one line per
+cycle when the memory answers within 8 cycles. At longer memory latencies the
+read trackers and the 64 outstanding downstream writes bound these rates. A
+request whose same-ID predecessor is of another slot or class, and which is
+merged before that predecessor's grant, is granted no earlier than eight cycles
+after that grant. A refusal is charged one MAC slot to its port in the
+deficit round robin, although it uses none, and within the port to its slot (or
+to the port's refusal list, for a request merged while its slot was being
+released). A port's refusals and its other requests take turns for the port's
+grants by slot. The caps ``max_rd`` and
 ``max_wr`` limit the operations of one slot that are granted and not yet
 answered upstream. A read counts from its grant to its R handshake, and a write
 from its grant to its B handshake. Maintenance operations are not capped. A new
@@ -453,8 +459,8 @@ seven cycles earlier, so that the engine's internal pipeline is not counted as
 waiting. The share of port p is therefore
 the sum over the cycles of the window in which p is backlogged of
 w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
-receives the MAC use of its normal grants in the window, and a refusal counts
-nothing. Every port except the one flooding the engine must receive at least
+receives the MAC use of its normal grants in the window and one MAC slot for
+each refusal. Every port except the one flooding the engine must receive at least
 90% of its share in every window of 10,000 cycles. With port weights
 {1, 1, 2, 1}, the maintenance weight at its reset value of 1 and all five
 sources backlogged throughout, port 2 is owed 2/6 of a MAC slot per cycle,
@@ -1116,7 +1122,7 @@ the raw read is granted under the new key.
 A job's raw read is issued without waiting for any earlier job of the domain,
 except that after a FIXED result it waits until the corrected line has been
 taken for the write-back on its way into the MAC pipeline. That wait ends at
-most 206 cycles after the write-back's grant, plus one cycle for each line of a
+most 238 cycles after the write-back's grant, plus one cycle for each line of a
 read granted after the write-back that enters the MAC pipeline ahead of it and
 up to 3 cycles for each key written by a ``key_load`` or ``slot_release`` in
 that time. Same-line order with the write-back is kept by the ordering rules.
