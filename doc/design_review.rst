@@ -14,7 +14,10 @@ with a cycle model of the arbiter (``make arb-share``), and their fix, a refill
 tier and the charge of a pick made alone, was reviewed before its RTL. Rows 34
 to 41 come from that review. It found the fix sound in every case it targets,
 and rows 34 to 37 are faults of the arbiter that the fix leaves as they were.
-The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
+Rows 42 to 53 come from the review of the two merge lanes, the 32 AR and
+write-tag credits, the shared turns of refusals and normal work and the late
+tier for capped slots, which was made on the design text before its RTL. The
+fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -404,3 +407,107 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        of a requester without a candidate as the smaller of zero and its
        deficit plus its quantum
      - Documentation only
+   * - 42
+     - Reads alone from the four ports with a 120-cycle memory. A read holds its
+       tracker about 165 cycles, so 128 trackers carry at most about 0.78 reads
+       per cycle, and 64 outstanding downstream writes carry about 0.52 full
+       writes per cycle. The new sentence that one class alone is granted one
+       line per cycle cannot hold there
+     - Major
+     - The rate is stated for a memory that answers within 8 cycles, and the
+       trackers and downstream writes are named as the bound at longer
+       latencies
+     - ``top_rate_one_class``
+   * - 43
+     - A write-back is granted with 31 write tags ahead of it while 32 merges
+       and 160 reads wait for the MAC. The raw read wait of a correction job
+       after FIXED can reach 12 + 34 + 32 + 160 = 238 cycles, above the 206
+       stated
+     - Major
+     - The bound is 238 cycles in both documents and in the test
+     - ``top_search_fixed_wait_load``
+   * - 44
+     - Port 1 (weight 4) reads through two slots of one group at ``max_rd`` 1
+       while port 0 is backlogged. Both slots are late candidates and the a1
+       register holds one of them, so a return of the other waits a cycle or
+       for the normal path. Port 1 receives about 83% of its share, and about
+       40% with eight capped slots
+     - Major
+     - None. The late tier mends the case of one capped slot per source. Listed
+       in the README's known issues
+     - ``top_cap_return`` (one slot only)
+   * - 45
+     - Port 1 sends full writes to slot T and keeps writing to a released slot
+       S. Half of its picks are refusals, charged to its share and counted as
+       nothing received, so it receives half of its share
+     - Major
+     - The specification counts a refusal as one MAC slot received by its port,
+       as the rule that a refusal takes one slot of its port's share says
+     - ``top_refusal_share``
+   * - 46
+     - Port 0's head was stamped at c-3 and its next at c-1, which the port
+       does not yet show. The maintenance head, stamped when it is taken, was
+       also stamped at c-1. Lane 0 takes port 0's head and lane 1 the
+       maintenance head, ahead of port 0's request of the same cycle
+     - Minor
+     - Lane 1 takes the maintenance head only when it was stamped before the
+       previous cycle
+     - Op table unit test of the tie
+   * - 47
+     - Register 0 holds entry 5, register 1 is empty and entry 9 becomes the
+       only other free entry. The text loads register 0 with it, so register
+       1 never fills while two entries are free and lane 1 stays off
+     - Minor
+     - Only the registers that need loading are loaded, and a single free entry
+       goes to register 0 only when register 0 is loading
+     - Op table unit test with two free entries
+   * - 48
+     - A same-ID successor of another slot merges one cycle after its
+       predecessor's pick, drops its ID link and is picked five cycles after
+       the predecessor, against the stated eight
+     - Minor
+     - The eight-cycle bound is stated for a successor that merged before its
+       predecessor's pick
+     - Documentation only
+   * - 49
+     - 128 reads are picked one per cycle, then writes. The returned lines go
+       ahead of the write tags at the MAC input, so the write tags wait about
+       128 cycles and the write-tag credits run out, which the text said could
+       not happen
+     - Minor
+     - The text says so, and that no line rate is lost, because the MAC is busy
+       with the returned lines
+     - Documentation only
+   * - 50
+     - Four completions per cycle for ten cycles make 40 entries pending
+       against 10 picks, which breaks the stated argument for one wake per
+       cycle
+     - Minor
+     - The argument is stated over long intervals, with the burst bound of 256
+       pending entries that drain one per cycle
+     - Documentation only
+   * - 51
+     - A late candidate that fails only on the meter or the tweak block counted
+       as no candidate, while a normal candidate failing the same check
+       counts, so only the late source lost its balance at a refill
+     - Minor
+     - Only a cap or credit failure makes a late candidate count as none
+     - Arbiter unit test of a late candidate with an empty meter
+   * - 52
+     - A released slot of quantum 1 with 48 queued requests beside a slot of
+       quantum 255 of the same port is refused about once in 256 of the port's
+       picks, so its release takes about 61,000 cycles where refusals first
+       took about 240
+     - Minor
+     - The bound follows the slot quanta and is stated in the design's Progress
+       section. Listed in the README's known issues
+     - No test
+   * - 53
+     - Stale text: a2 still six-way in the stage table, a pick alone defined
+       over normal candidates only, refused-mark entries charged to a slot, the
+       Progress row of a refusal pick, and the Murphi pipeline model of one
+       merge lane
+     - Minor
+     - Text corrected. The pipeline model was given the second merge lane (see
+       ``doc/ordering.rst``)
+     - ``make model``
