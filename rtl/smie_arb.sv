@@ -5,9 +5,9 @@ module smie_arb
     input logic clk,
     input logic rst_n,
 
-    // appends, lane w then lane m
-    input logic       [1:0] optable_arb_append_valid,
-    input smie_list_t [1:0] optable_arb_append_list,
+    // appends of lanes w, m0 and m1
+    input logic       [2:0] optable_arb_append_valid,
+    input smie_list_t [2:0] optable_arb_append_list,
 
     // slot state
     input logic [NUM_SLOTS-1:0]               optable_arb_wback_stale,

@@ -9,9 +9,9 @@ module smie_arb_group
     input logic [  SRC_W-1:0] group_src,
     input logic [GROUP_W-1:0] group_index,
 
-    // appends, lane w then lane m
-    input logic       [1:0] optable_arb_append_valid,
-    input smie_list_t [1:0] optable_arb_append_list,
+    // appends of lanes w, m0 and m1
+    input logic       [2:0] optable_arb_append_valid,
+    input smie_list_t [2:0] optable_arb_append_list,
 
     // registered pick
     input logic             pick_valid_q,

@@ -11,10 +11,11 @@ package smie_list_pkg;
   localparam logic [CLASS_W-1:0] CLASS_WBACK = 2'd3;
 
   // table index: class x CLASS_LISTS + {source, slot}, then write-backs by slot, then refusals
+  // by source
   localparam int unsigned CLASS_LISTS = NUM_SRCS * NUM_SLOTS;
   localparam int unsigned WBACK_LIST_BASE = 3 * CLASS_LISTS;
-  localparam int unsigned REFUSE_LIST = WBACK_LIST_BASE + NUM_SLOTS;
-  localparam int unsigned NUM_LISTS = REFUSE_LIST + 1;
+  localparam int unsigned REFUSE_LIST_BASE = WBACK_LIST_BASE + NUM_SLOTS;
+  localparam int unsigned NUM_LISTS = REFUSE_LIST_BASE + NUM_SRCS;
   localparam int unsigned LIST_INDEX_W = $clog2(NUM_LISTS);
   localparam int unsigned LIST_COUNT_W = OP_W + 1;
 
@@ -27,8 +28,8 @@ package smie_list_pkg;
   localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SLOTS;
   localparam int unsigned GROUP_W = SLOT_W - GROUP_SLOT_W;
 
-  // a write-back list has class CLASS_WBACK and the maintenance source, the refusal list has
-  // every other field zero
+  // a write-back list has class CLASS_WBACK and the maintenance source, a refusal list has its
+  // source and every other field zero
   typedef struct packed {
     logic               refuse;
     logic [CLASS_W-1:0] class_index;
@@ -36,16 +37,18 @@ package smie_list_pkg;
     logic [SLOT_W-1:0]  slot;
   } smie_list_t;
 
-  localparam smie_list_t REFUSE_LIST_ID = '{refuse: 1'b1, default: '0};
 
   // arbiter deficits, in MAC slots
   localparam int unsigned DEFICIT_W = WEIGHT_W + 2;
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 2));
 
-  // candidate of an arbiter stage
+  // Candidate of an arbiter stage. A late candidate had no cap or credit room as registered,
+  // and refuse_list marks the refusal list of the source in a1 and a2.
   typedef struct packed {
     logic                   valid;
     logic                   refuse;
+    logic                   late;
+    logic                   refuse_list;
     logic                   positive;
     logic                   ready;
     logic                   alone;
@@ -111,10 +114,18 @@ package smie_list_pkg;
     end
   endfunction
 
+  function automatic smie_list_t refuse_list(logic [SRC_W-1:0] src);
+    return '{refuse: 1'b1, src: src, default: '0};
+  endfunction
+
+  function automatic logic [LIST_INDEX_W-1:0] refuse_list_index(logic [SRC_W-1:0] src);
+    return LIST_INDEX_W'(REFUSE_LIST_BASE) + LIST_INDEX_W'(src);
+  endfunction
+
   function automatic logic [LIST_INDEX_W-1:0] list_index(smie_list_t list);
     logic [LIST_INDEX_W-1:0] base;
     if (list.refuse) begin
-      return LIST_INDEX_W'(REFUSE_LIST);
+      return refuse_list_index(list.src);
     end
     case (list.class_index)
       CLASS_READ:  base = '0;
