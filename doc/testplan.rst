@@ -371,11 +371,12 @@ not ready by its counts.
    * - Quantity
      - Monitor
    * - Source backlogged
-     - One of its lists holds an entry, and the list's slot is usable and
-       without a key-load hold. A port's Read list needs fewer outstanding reads
-       of the slot than ``max_rd``, and its Write and Partial lists fewer
-       outstanding writes than ``max_wr``. Maintenance lists are not capped,
-       and a write-back list must not be stale. The refusal list does not count
+     - One of its lists holds an entry that would be refused (its refusal
+       list, a list of an unusable slot or a stale write-back list), or one of
+       its lists holds an entry and the list's slot is usable and without a
+       key-load hold. A port's Read list needs fewer outstanding reads of the
+       slot than ``max_rd``, and its Write and Partial lists fewer outstanding
+       writes than ``max_wr``. Maintenance lists are not capped
    * - Owed
      - In every cycle, w_s divided by the sum of the weights of the backlogged
        sources, with the weights of ``regs_arb_src_weight`` (ports 0 to 3 and
@@ -384,8 +385,8 @@ not ready by its counts.
      - The MAC use of every normal pick in its pick cycle, after the
        operations table of the interface specification and the list classes of
        the design: 2 for a port's Partial list (OP_PWRITE), 0 for the
-       maintenance Partial list (OP_RAW) and 1 for every other list. A refusal
-       counts nothing
+       maintenance Partial list (OP_RAW) and 1 for every other list, and 1 for
+       every refusal
 
 The specification counts a request from seven cycles after its acceptance,
 which the arbiter cannot see. The monitor counts an entry from the cycle after

@@ -4,7 +4,9 @@
 // entry counts as waiting from the cycle after its append, since acceptance is not visible here.
 // That is four cycles earlier than the specification's seven after acceptance for an arrival
 // merged at once, and later for one that waits for the merge or is woken after a predecessor.
-// The late figures count a merged entry (lane M) only from five cycles after its append.
+// The late figures count a merged entry (lanes M0 and M1) only from five cycles after its append.
+// A refusal counts as one MAC slot received, and a queued entry that would be refused counts as
+// backlog.
 /* verilator lint_off UNUSEDSIGNAL */
 module smie_tb_grant_mon
   import smie_pkg::*;
@@ -14,8 +16,8 @@ module smie_tb_grant_mon
     input logic clk,
     input logic rst_n,
 
-    input logic       [1:0] optable_arb_append_valid,
-    input smie_list_t [1:0] optable_arb_append_list,
+    input logic       [NUM_APPEND_LANES-1:0] optable_arb_append_valid,
+    input smie_list_t [NUM_APPEND_LANES-1:0] optable_arb_append_list,
 
     input logic [NUM_SLOTS-1:0]               optable_arb_wback_stale,
     input logic [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
@@ -33,6 +35,7 @@ module smie_tb_grant_mon
     input smie_list_t arb_optable_pick_list,
     input logic       arb_optable_pick_refuse
 );
+  localparam int unsigned NUM_APPEND_LANES = 3;
   localparam int unsigned LANE_W = 0;
   localparam int unsigned MERGE_DELAY = 5;
 
@@ -66,12 +69,13 @@ module smie_tb_grant_mon
     faults++;
   endfunction
 
-  // fields of a list index below the refusal list
+  // fields of a list index, the refusal lists after the write-back lists
   function automatic int class_of(int list);
     return list >= int'(WBACK_LIST_BASE) ? int'(CLASS_WBACK) : list / int'(CLASS_LISTS);
   endfunction
 
   function automatic int src_of(int list);
+    if (list >= int'(REFUSE_LIST_BASE)) return list - int'(REFUSE_LIST_BASE);
     return list >= int'(WBACK_LIST_BASE) ? int'(SRC_MAINT) :
         (list % int'(CLASS_LISTS)) / int'(NUM_SLOTS);
   endfunction
@@ -80,13 +84,19 @@ module smie_tb_grant_mon
     return list >= int'(WBACK_LIST_BASE) ? list - int'(WBACK_LIST_BASE) : list % int'(NUM_SLOTS);
   endfunction
 
-  // a queued entry of the list could be granted now
+  // a queued entry of the list could be granted now, normal or refused
+  function automatic bit refused(int list);
+    if (list >= int'(REFUSE_LIST_BASE)) return 1'b1;
+    if (keystore_arb_slot_usable[slot_of(list)] !== 1'b1) return 1'b1;
+    return class_of(list) == int'(CLASS_WBACK) && optable_arb_wback_stale[slot_of(list)] !== 1'b0;
+  endfunction
+
   function automatic bit grantable(int list);
     int slot = slot_of(list);
     int class_index = class_of(list);
-    if (keystore_arb_slot_usable[slot] !== 1'b1 || keystore_arb_slot_hold[slot] !== 1'b0)
-      return 1'b0;
-    if (class_index == int'(CLASS_WBACK)) return optable_arb_wback_stale[slot] === 1'b0;
+    if (refused(list)) return 1'b1;
+    if (keystore_arb_slot_hold[slot] !== 1'b0) return 1'b0;
+    if (class_index == int'(CLASS_WBACK)) return 1'b1;
     if (src_of(list) == int'(SRC_MAINT)) return 1'b1;
     if (class_index == int'(CLASS_READ)) return out_rd[slot] < int'(keystore_arb_slot_max_rd[slot]);
     return out_wr[slot] < int'(keystore_arb_slot_max_wr[slot]);
@@ -104,7 +114,7 @@ module smie_tb_grant_mon
   endfunction
 
   function automatic void check_pick(int list);
-    if (grantable(list)) return;
+    if (grantable(list) && !refused(list)) return;
     if (unready_picks == 0)
       first_unready = $sformatf(
           "cycle %0d: source %0d slot %0d class %0d, %0d reads and %0d writes out under caps %0d and %0d, usable %0b, hold %0b",
@@ -141,7 +151,7 @@ module smie_tb_grant_mon
       late[s] = 1'b0;
     end
     if (live)
-      for (int l = 0; l < int'(REFUSE_LIST); l++)
+      for (int l = 0; l < int'(NUM_LISTS); l++)
         if (entries[l].size() != 0 && grantable(l)) begin
           now[src_of(l)] = 1'b1;
           if (waits_late(l)) late[src_of(l)] = 1'b1;
@@ -162,11 +172,11 @@ module smie_tb_grant_mon
     end
 
     // received
-    for (int lane = 0; lane < 2; lane++)
+    for (int lane = 0; lane < int'(NUM_APPEND_LANES); lane++)
       if (live && optable_arb_append_valid[lane] === 1'b1) begin
         int list = int'(list_index(optable_arb_append_list[lane]));
         appends[lane]++;
-        if (list < int'(REFUSE_LIST)) append_cycle[src_of(list)].push_back(cycle);
+        append_cycle[src_of(list)].push_back(cycle);
       end
     if (live && arb_optable_pick_valid === 1'b1) begin
       picks++;
@@ -175,6 +185,8 @@ module smie_tb_grant_mon
     if (normal) begin
       got_total[src_of(pick)] += longint'(cost_of(pick));
       check_pick(pick);
+    end else if (live && arb_optable_pick_valid === 1'b1) begin
+      got_total[src_of(pick)] += 1;
     end
 
     for (int s = 0; s < NUM_SRCS; s++) begin
@@ -212,8 +224,8 @@ module smie_tb_grant_mon
       end
     end
 
-    // lane W appends ahead of lane M in one list
-    for (int lane = 0; lane < 2; lane++)
+    // lane W appends ahead of the merge lanes in one list
+    for (int lane = 0; lane < int'(NUM_APPEND_LANES); lane++)
       if (optable_arb_append_valid[lane] === 1'b1)
         entries[list_index(optable_arb_append_list[lane])].push_back(
             lane == int'(LANE_W) ? cycle + 1 : cycle + longint'(MERGE_DELAY));
