@@ -42,11 +42,10 @@ module smie_arb
     $error("NUM_SLOTS must be a power of two and at least 16");
   end
 
-  localparam int unsigned NUM_REQS = NUM_SRCS + 1;
-  localparam int unsigned REQ_REFUSE = NUM_SRCS;
+  localparam int unsigned NUM_REQS = NUM_SRCS;
   localparam int unsigned CREDIT_W = 8;
-  localparam int unsigned AR_FIFO_DEPTH = 16;
-  localparam int unsigned WTAG_FIFO_DEPTH = 16;
+  localparam int unsigned AR_FIFO_DEPTH = 32;
+  localparam int unsigned WTAG_FIFO_DEPTH = 32;
   localparam int unsigned METER_W = 3;
   localparam logic signed [METER_W-1:0] METER_CAP = 3'sd2;
   localparam int unsigned HISTORY = 3;
@@ -95,7 +94,6 @@ module smie_arb
   logic                                              meter_one_q;
   logic                                              meter_two_q;
   logic                                              normal_gate_a2;
-  logic           [LIST_COUNT_W-1:0]                 refuse_count_q;
 
   // a2
   pick_info_t                                        pick_q;
@@ -104,6 +102,7 @@ module smie_arb
   pick_info_t     [    NUM_REQS-1:0]                 req_info_a2;
   logic           [    NUM_REQS-1:0]                 req_eligible_a2;
   logic           [    NUM_REQS-1:0]                 req_backlog_a2;
+  logic           [    NUM_REQS-1:0]                 req_late_a2;
   logic           [    NUM_REQS-1:0]                 req_positive_a2;
   logic           [    NUM_REQS-1:0]                 req_ready_a2;
   logic           [    NUM_REQS-1:0]                 req_first_a2;
@@ -171,10 +170,17 @@ module smie_arb
 
     // a1, one candidate per source
     smie_arb_source u_source (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .group_cand_a1_q (group_cand_a1_q[s]),
-        .source_cand_a2_q(source_cand_a2_q[s])
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .source_src              (SRC_W'(s)),
+        .optable_arb_append_valid(optable_arb_append_valid),
+        .optable_arb_append_list (optable_arb_append_list),
+        .pick_valid_q            (pick_q.valid),
+        .pick_list_q             (pick_q.list),
+        .pick_refill_q           (pick_q.refill),
+        .pick_alone_q            (pick_q.alone_slot),
+        .group_cand_a1_q         (group_cand_a1_q[s]),
+        .source_cand_a2_q        (source_cand_a2_q[s])
     );
   end
 
@@ -247,18 +253,23 @@ module smie_arb
       slot = cand.slot;
       kind = class_kind(cand.class_index, s == SRC_MAINT);
       req_info_a2[s] = '0;
-      req_info_a2[s].list = '{
-          refuse: 1'b0,
-          class_index: cand.class_index,
-          src: SRC_W'(s),
-          slot: slot
-      };
-      req_info_a2[s].cost = op_mac_cost(kind);
-      req_info_a2[s].capped = (s != SRC_MAINT) && (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+      if (cand.refuse_list) begin
+        req_info_a2[s].list = refuse_list(SRC_W'(s));
+      end else begin
+        req_info_a2[s].list = '{
+            refuse: 1'b0,
+            class_index: cand.class_index,
+            src: SRC_W'(s),
+            slot: slot
+        };
+      end
+      req_info_a2[s].cost = cand.refuse ? 2'd1 : op_mac_cost(kind);
+      req_info_a2[s].capped = !cand.refuse && (s != SRC_MAINT) &&
+          (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
       req_info_a2[s].cap_write = kind != OP_READ;
-      req_info_a2[s].needs_ar = op_is_read_type(kind);
-      req_info_a2[s].needs_wq = op_needs_wq(kind);
-      req_info_a2[s].needs_wtag = op_needs_wtag(kind);
+      req_info_a2[s].needs_ar = !cand.refuse && op_is_read_type(kind);
+      req_info_a2[s].needs_wq = !cand.refuse && op_needs_wq(kind);
+      req_info_a2[s].needs_wtag = !cand.refuse && op_needs_wtag(kind);
       req_info_a2[s].refill = !cand.positive;
       req_info_a2[s].alone_slot = cand.alone;
       in_flight = 2'(same_list(pick_q.valid, pick_q.list, req_info_a2[s].list)) +
@@ -279,25 +290,22 @@ module smie_arb
       normal_ok = cand.valid && !cand.refuse && count_ok && keystore_arb_slot_usable[slot] &&
           !keystore_arb_slot_hold[slot] && !stale && cap_ok && credit_ok && normal_gate_a2;
       refuse_ok = cand.valid && cand.refuse && count_ok &&
-          (!keystore_arb_slot_usable[slot] || stale);
+          (cand.refuse_list || !keystore_arb_slot_usable[slot] || stale);
       req_info_a2[s].valid = normal_ok || refuse_ok;
       req_info_a2[s].refuse = refuse_ok;
       req_eligible_a2[s] = normal_ok || refuse_ok;
-      req_backlog_a2[s] = cand.valid;
+      req_late_a2[s] = cand.valid && cand.late;
+
+      // A late candidate without cap or credit room is no candidate, because nothing is owed
+      // to a source while it has no room. One held only by the meter or the tweak block is.
+      req_backlog_a2[s] = cand.valid && (!cand.late || (cap_ok && credit_ok));
     end
-    req_info_a2[REQ_REFUSE] = '0;
-    req_info_a2[REQ_REFUSE].valid = 1'b1;
-    req_info_a2[REQ_REFUSE].refuse = 1'b1;
-    req_info_a2[REQ_REFUSE].list = REFUSE_LIST_ID;
-    req_eligible_a2[REQ_REFUSE] = refuse_count_q >
-        LIST_COUNT_W'(same_list(pick_q.valid, pick_q.list, REFUSE_LIST_ID));
-    req_backlog_a2[REQ_REFUSE] = refuse_count_q != '0;
   end
 
-  // six-way deficit round robin, refusals charged one slot
+  // five-way deficit round robin, refusals charged one slot
   always_comb begin
     for (int i = 0; i < NUM_REQS; i++) begin
-      req_weight[i] = (i == REQ_REFUSE) ? WEIGHT_W'(1) : regs_arb_src_weight[i];
+      req_weight[i] = regs_arb_src_weight[i];
       req_positive_a2[i] = req_deficit_q[i] > 0;
       req_ready_a2[i] = refill_positive(req_deficit_q[i], req_weight[i]);
     end
@@ -329,14 +337,6 @@ module smie_arb
       pick_d |= req_first_a2[i] ? req_info_a2[i] : '0;
     end
     pick_d.valid = |req_eligible_a2;
-    if (pick_d.refuse) begin
-      pick_d.capped     = 1'b0;
-      pick_d.needs_ar   = 1'b0;
-      pick_d.needs_wq   = 1'b0;
-      pick_d.needs_wtag = 1'b0;
-      pick_d.refill     = 1'b0;
-      pick_d.alone_slot = 1'b0;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,8 +369,7 @@ module smie_arb
         logic signed [DEFICIT_W-1:0] charged;
         charged = req_deficit_q[i];
         if (req_first_a2[i]) begin
-          charged = charge(req_deficit_q[i], req_info_a2[i].refuse ? 2'd1 : req_info_a2[i].cost,
-                           req_alone_a2);
+          charged = charge(req_deficit_q[i], req_info_a2[i].cost, req_alone_a2);
         end
         if (|req_eligible_a2 && req_refill_a2) begin
           req_deficit_q[i] <= refill(charged, req_weight[i], req_backlog_a2[i]);
@@ -378,18 +377,6 @@ module smie_arb
           req_deficit_q[i] <= charged;
         end
       end
-    end
-  end
-
-  // refusal list count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refuse_count_q <= '0;
-    end else begin
-      refuse_count_q <= refuse_count_q +
-          LIST_COUNT_W'(optable_arb_append_valid[0] && optable_arb_append_list[0].refuse) +
-          LIST_COUNT_W'(optable_arb_append_valid[1] && optable_arb_append_list[1].refuse) -
-          LIST_COUNT_W'(same_list(pick_q.valid, pick_q.list, REFUSE_LIST_ID));
     end
   end
 

@@ -40,27 +40,27 @@ module smie_arb_group
   logic           [LIST_COUNT_W-1:0] list_count_q      [GROUP_SLOTS] [NUM_CLASSES];
   logic signed    [   DEFICIT_W-1:0] slot_deficit_q    [GROUP_SLOTS];
   logic           [ NUM_CLASSES-1:0] class_turn_q      [GROUP_SLOTS];
-  logic           [ GROUP_SLOTS-1:0] refuse_ptr_mask_q;
-  logic           [ GROUP_SLOTS-1:0] normal_ptr_mask_q;
+  logic           [ GROUP_SLOTS-1:0] slot_ptr_mask_q;
 
   logic           [ NUM_CLASSES-1:0] class_nonempty    [GROUP_SLOTS];
   logic           [ NUM_CLASSES-1:0] class_refuse      [GROUP_SLOTS];
   logic           [ NUM_CLASSES-1:0] class_normal      [GROUP_SLOTS];
-  logic           [ NUM_CLASSES-1:0] class_refuse_first[GROUP_SLOTS];
-  logic           [ NUM_CLASSES-1:0] class_normal_first[GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_late        [GROUP_SLOTS];
+  logic           [ NUM_CLASSES-1:0] class_first       [GROUP_SLOTS];
   logic           [ GROUP_SLOTS-1:0] leaf_refuse;
   logic           [ GROUP_SLOTS-1:0] leaf_normal;
+  logic           [ GROUP_SLOTS-1:0] leaf_offer;
+  logic           [ GROUP_SLOTS-1:0] leaf_late;
   logic           [ GROUP_SLOTS-1:0] leaf_backlog;
   logic           [ GROUP_SLOTS-1:0] slot_positive;
   logic           [ GROUP_SLOTS-1:0] slot_ready;
-  logic           [ GROUP_SLOTS-1:0] refuse_first;
-  logic           [ GROUP_SLOTS-1:0] normal_first;
+  logic           [ GROUP_SLOTS-1:0] slot_first;
+  logic                              any_offer;
   logic                              any_positive;
   logic                              any_ready;
   smie_arb_cand_t                    cand_a0;
   logic                              pick_here;
   logic                              refill_here;
-  logic                              pick_slot_here;
   logic           [ NUM_CLASSES-1:0] pick_class_onehot;
   logic                              maint;
 
@@ -82,6 +82,11 @@ module smie_arb_group
     logic [GROUP_SLOTS-1:0] upper;
     upper = vec & from_mask;
     return (|upper) ? lowest_slot(upper) : lowest_slot(vec);
+  endfunction
+
+  function automatic logic [NUM_CLASSES-1:0] turn_class(logic [NUM_CLASSES-1:0] vec,
+                                                       logic [NUM_CLASSES-1:0] turn_mask);
+    return (|(vec & turn_mask)) ? lowest_class(vec & turn_mask) : lowest_class(vec);
   endfunction
 
   function automatic logic [CLASS_W-1:0] encode_class(logic [NUM_CLASSES-1:0] onehot);
@@ -115,7 +120,8 @@ module smie_arb_group
 
   assign maint = group_src == SRC_W'(SRC_MAINT);
 
-  // list counts, raised at the append and lowered one cycle after the pick
+  // List counts, raised at the append and lowered one cycle after the pick. Lane w and one
+  // merge lane can append to one list in a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_count_q <= '{default: '{default: '0}};
@@ -123,28 +129,29 @@ module smie_arb_group
       for (int j = 0; j < GROUP_SLOTS; j++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (maint || (CLASS_W'(c) != CLASS_WBACK)) begin
-            logic [1:0] up;
+            logic [2:0] up;
             logic       down;
-            up[0] = optable_arb_append_valid[0] &&
-                list_here(optable_arb_append_list[0], GROUP_SLOT_W'(j), CLASS_W'(c));
-            up[1] = optable_arb_append_valid[1] &&
-                list_here(optable_arb_append_list[1], GROUP_SLOT_W'(j), CLASS_W'(c));
+            for (int a = 0; a < 3; a++) begin
+              up[a] = optable_arb_append_valid[a] &&
+                  list_here(optable_arb_append_list[a], GROUP_SLOT_W'(j), CLASS_W'(c));
+            end
             down = pick_valid_q && list_here(pick_list_q, GROUP_SLOT_W'(j), CLASS_W'(c));
             list_count_q[j][c] <= list_count_q[j][c] + LIST_COUNT_W'(up[0]) +
-                LIST_COUNT_W'(up[1]) - LIST_COUNT_W'(down);
+                LIST_COUNT_W'(up[1]) + LIST_COUNT_W'(up[2]) - LIST_COUNT_W'(down);
           end
         end
       end
     end
   end
 
-  // slot leaves
+  // slot leaves, refusal and normal classes under one turn, a late class only without them
   always_comb begin
     for (int j = 0; j < GROUP_SLOTS; j++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic cap_ok;
         logic credit_ok;
         logic stale;
+        logic open;
         class_nonempty[j][c] = list_count_q[j][c] != '0;
         stale = (CLASS_W'(c) == CLASS_WBACK) && slot_stale[j];
         if (maint) begin
@@ -159,59 +166,58 @@ module smie_arb_group
           CLASS_PARTIAL: credit_ok = credit_ar_room_q && (maint || credit_wq_room_q);
           default: credit_ok = credit_wtag_room_q && credit_wq_room_q;
         endcase
+        open = class_nonempty[j][c] && slot_usable[j] && !slot_hold[j] && !stale;
         class_refuse[j][c] = class_nonempty[j][c] && (!slot_usable[j] || stale);
-        class_normal[j][c] = class_nonempty[j][c] && slot_usable[j] && !slot_hold[j] && !stale &&
-            cap_ok && credit_ok;
+        class_normal[j][c] = open && cap_ok && credit_ok;
+        class_late[j][c] = open && !(cap_ok && credit_ok);
       end
-      class_refuse_first[j] = (|(class_refuse[j] & class_turn_q[j])) ?
-          lowest_class(class_refuse[j] & class_turn_q[j]) : lowest_class(class_refuse[j]);
-      class_normal_first[j] = (|(class_normal[j] & class_turn_q[j])) ?
-          lowest_class(class_normal[j] & class_turn_q[j]) : lowest_class(class_normal[j]);
       leaf_refuse[j] = |class_refuse[j];
       leaf_normal[j] = |class_normal[j];
+      leaf_offer[j] = leaf_refuse[j] || leaf_normal[j];
+      leaf_late[j] = !leaf_offer[j] && |class_late[j];
+      class_first[j] = leaf_offer[j] ? turn_class(class_refuse[j] | class_normal[j],
+                                                  class_turn_q[j]) :
+          turn_class(class_late[j], class_turn_q[j]);
       leaf_backlog[j] = |class_nonempty[j];
       slot_positive[j] = slot_deficit_q[j] > 0;
       slot_ready[j] = refill_positive(slot_deficit_q[j], slot_weight[j]);
     end
   end
 
-  // group choice, refusals first, then positive deficits, then positive after a refill
-  assign refuse_first = rotate_slot(leaf_refuse, refuse_ptr_mask_q);
-  assign any_positive = |(leaf_normal & slot_positive);
-  assign any_ready = |(leaf_normal & slot_ready);
+  // group choice by tier: positive, positive after a refill, any refusal or normal, late
+  assign any_offer = |leaf_offer;
+  assign any_positive = |(leaf_offer & slot_positive);
+  assign any_ready = |(leaf_offer & slot_ready);
 
   always_comb begin
     if (any_positive) begin
-      normal_first = rotate_slot(leaf_normal & slot_positive, normal_ptr_mask_q);
+      slot_first = rotate_slot(leaf_offer & slot_positive, slot_ptr_mask_q);
     end else if (any_ready) begin
-      normal_first = rotate_slot(leaf_normal & slot_ready, normal_ptr_mask_q);
+      slot_first = rotate_slot(leaf_offer & slot_ready, slot_ptr_mask_q);
+    end else if (any_offer) begin
+      slot_first = rotate_slot(leaf_offer, slot_ptr_mask_q);
     end else begin
-      normal_first = rotate_slot(leaf_normal, normal_ptr_mask_q);
+      slot_first = rotate_slot(leaf_late, slot_ptr_mask_q);
     end
   end
 
   always_comb begin
     logic [GROUP_SLOT_W-1:0] index;
     logic [ NUM_CLASSES-1:0] class_onehot;
-    cand_a0 = '0;
+    index = encode_slot(slot_first);
     class_onehot = '0;
-    if (|leaf_refuse) begin
-      index = encode_slot(refuse_first);
-      for (int j = 0; j < GROUP_SLOTS; j++) begin
-        class_onehot |= refuse_first[j] ? class_refuse_first[j] : '0;
-      end
-      cand_a0.valid  = 1'b1;
-      cand_a0.refuse = 1'b1;
-    end else begin
-      index = encode_slot(normal_first);
-      for (int j = 0; j < GROUP_SLOTS; j++) begin
-        class_onehot |= normal_first[j] ? class_normal_first[j] : '0;
-      end
-      cand_a0.valid = |leaf_normal;
-      cand_a0.positive = any_positive;
-      cand_a0.ready = any_ready;
-      cand_a0.alone = (leaf_normal & (leaf_normal - 1'b1)) == '0;
+    for (int j = 0; j < GROUP_SLOTS; j++) begin
+      class_onehot |= slot_first[j] ? class_first[j] : '0;
     end
+    cand_a0 = '0;
+    cand_a0.valid = any_offer || |leaf_late;
+    cand_a0.late = !any_offer;
+    for (int j = 0; j < GROUP_SLOTS; j++) begin
+      cand_a0.refuse |= slot_first[j] && |(class_onehot & class_refuse[j]);
+    end
+    cand_a0.positive = any_positive;
+    cand_a0.ready = any_ready;
+    cand_a0.alone = (leaf_offer & (leaf_offer - 1'b1)) == '0;
     cand_a0.class_index = encode_class(class_onehot);
     cand_a0.slot = {group_index, index};
     cand_a0.count = '0;
@@ -225,37 +231,32 @@ module smie_arb_group
     end
   end
 
-  // Slot pointers move at every offer, so an offer that is not picked gives way to the next.
+  // The slot pointer moves at every offer, so an offer that is not picked gives way to the next.
   // The class turn of a slot moves only at its picks, so that its classes share its grants.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_cand_a1_q   <= '0;
-      refuse_ptr_mask_q <= '1;
-      normal_ptr_mask_q <= '1;
-      class_turn_q      <= '{default: '1};
+      group_cand_a1_q <= '0;
+      slot_ptr_mask_q <= '1;
+      class_turn_q    <= '{default: '1};
     end else begin
       group_cand_a1_q <= cand_a0;
-      if (|leaf_refuse) begin
-        refuse_ptr_mask_q <= ~((refuse_first - 1'b1) | refuse_first);
-      end else if (|leaf_normal) begin
-        normal_ptr_mask_q <= ~((normal_first - 1'b1) | normal_first);
+      if (cand_a0.valid) begin
+        slot_ptr_mask_q <= ~((slot_first - 1'b1) | slot_first);
       end
       for (int j = 0; j < GROUP_SLOTS; j++) begin
-        if (pick_slot_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j))) begin
+        if (pick_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j))) begin
           class_turn_q[j] <= ~((pick_class_onehot - 1'b1) | pick_class_onehot);
         end
       end
     end
   end
 
-  // slot deficits, charged and refilled at the registered pick
-  assign pick_slot_here = pick_valid_q && !pick_list_q.refuse && (pick_list_q.src == group_src) &&
-      (pick_list_q.slot[SLOT_W-1:GROUP_SLOT_W] == group_index);
+  // Slot deficits are charged at the registered pick, one for a refusal, and refilled at a pick
+  // of the source that had no positive candidate, also from its refusal list.
   assign pick_class_onehot = NUM_CLASSES'(1) << pick_list_q.class_index;
-  assign pick_here = pick_valid_q && !pick_refuse_q && !pick_list_q.refuse &&
-      (pick_list_q.src == group_src) && (pick_list_q.slot[SLOT_W-1:GROUP_SLOT_W] == group_index);
-  assign refill_here = pick_valid_q && !pick_refuse_q && pick_refill_q &&
-      (pick_list_q.src == group_src);
+  assign pick_here = pick_valid_q && !pick_list_q.refuse && (pick_list_q.src == group_src) &&
+      (pick_list_q.slot[SLOT_W-1:GROUP_SLOT_W] == group_index);
+  assign refill_here = pick_valid_q && pick_refill_q && (pick_list_q.src == group_src);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +266,7 @@ module smie_arb_group
         logic signed [DEFICIT_W-1:0] charged;
         charged = slot_deficit_q[j];
         if (pick_here && (pick_list_q.slot[GROUP_SLOT_W-1:0] == GROUP_SLOT_W'(j))) begin
-          charged = charge(slot_deficit_q[j], pick_cost_q, pick_alone_q);
+          charged = charge(slot_deficit_q[j], pick_refuse_q ? 2'd1 : pick_cost_q, pick_alone_q);
         end
         if (refill_here) begin
           slot_deficit_q[j] <= refill(charged, slot_weight[j], leaf_backlog[j]);

@@ -67,7 +67,7 @@ module smie_dnport
     output logic          dnport_maint_bdone_valid,
     output smie_op_kind_e dnport_maint_bdone_kind
 );
-  localparam int unsigned AR_FIFO_DEPTH = 16;
+  localparam int unsigned AR_FIFO_DEPTH = 32;
   localparam int unsigned AR_CNT_W = $clog2(AR_FIFO_DEPTH + 1);
   localparam int unsigned SLICE_DEPTH = 2;
   localparam int unsigned SLICE_CNT_W = $clog2(SLICE_DEPTH + 1);

@@ -63,7 +63,7 @@ module smie_wpath
     output logic [OP_W-1:0] wpath_optable_cpl_op
 );
 
-  localparam int unsigned WTAG_FIFO_DEPTH = 16;
+  localparam int unsigned WTAG_FIFO_DEPTH = 32;
   localparam int unsigned WTAG_CNT_W = $clog2(WTAG_FIFO_DEPTH + 1);
   localparam int unsigned WTAG_OUT_DEPTH = 3;
   localparam int unsigned WTAG_OUT_CNT_W = $clog2(WTAG_OUT_DEPTH + 1);

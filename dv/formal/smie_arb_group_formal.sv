@@ -1,17 +1,19 @@
-// A slot of an a0 group that has a refusal candidate in every cycle is offered within
-// GROUP_SLOTS cycles (smie_arb_group_chk a_refuse_offered). A slot that has a normal candidate
-// with a positive deficit is offered within GROUP_SLOTS cycles in which the group offers no
-// refusal (a_positive_offered). Source, group, appends, picks, slot state, caps and credits are
-// free, and a pick lowers only a list that has an entry, which smie_arb_chk checks as
-// a_pick_nonempty.
+// A slot of an a0 group that has a refusal or normal candidate with a positive deficit in every
+// cycle is offered within GROUP_SLOTS cycles (smie_arb_group_chk a_positive_offered). A late
+// candidate is offered only when the group has no refusal or normal candidate, and always when
+// it has nothing else (a_late_tier, a_offer_any). Without a positive slot the offer goes to a
+// slot that a refill makes positive, if any (a_ready_offered). Source, group, appends, picks,
+// slot state, caps and credits are free. A pick lowers only a list that has an entry, which
+// smie_arb_chk checks as a_pick_nonempty, and the merge lanes never append to one list, which it
+// checks as a_append_merge_lanes.
 module smie_arb_group_formal
   import smie_pkg::*;
   import smie_list_pkg::*;
 (
     input logic                                       clk,
     input logic                                       rst_n,
-    input logic       [            1:0]               append_valid,
-    input smie_list_t [            1:0]               append_list,
+    input logic       [            2:0]               append_valid,
+    input smie_list_t [            2:0]               append_list,
     input logic                                       pick_valid,
     input logic                                       pick_refuse,
     input smie_list_t                                 pick_list,
@@ -75,6 +77,9 @@ module smie_arb_group_formal
       assume (!rst_n);
     end
     assume (group_src < SRC_W'(NUM_SRCS));
+    if (append_valid[1] && append_valid[2]) begin
+      assume (append_list[1] != append_list[2]);
+    end
     if (pick_valid && !pick_list.refuse && (pick_list.src == group_src)
         && (pick_list.slot[SLOT_W-1:GROUP_SLOT_W] == group_index)) begin
       assume (u_dut.list_count_q[pick_list.slot[GROUP_SLOT_W-1:0]][pick_list.class_index] != '0);
@@ -82,12 +87,13 @@ module smie_arb_group_formal
   end
 
   // offers that passed over each waiting slot
-  logic [GROUP_SLOTS-1:0][GROUP_SLOT_W:0] refuse_passed_q;
   logic [GROUP_SLOTS-1:0][GROUP_SLOT_W:0] positive_passed_q;
   logic [GROUP_SLOTS-1:0]                 offered;
-  logic                                   any_refuse;
+  logic                                   any_offer;
+  logic                                   any_positive;
 
-  assign any_refuse = u_dut.leaf_refuse != '0;
+  assign any_offer = u_dut.leaf_offer != '0;
+  assign any_positive = (u_dut.leaf_offer & u_dut.slot_positive) != '0;
 
   always_comb begin
     for (int j = 0; j < GROUP_SLOTS; j++) begin
@@ -97,18 +103,12 @@ module smie_arb_group_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_passed_q   <= '0;
       positive_passed_q <= '0;
     end else begin
       for (int j = 0; j < GROUP_SLOTS; j++) begin
-        if (!u_dut.leaf_refuse[j] || offered[j]) begin
-          refuse_passed_q[j] <= '0;
-        end else begin
-          refuse_passed_q[j] <= refuse_passed_q[j] + 1'b1;
-        end
-        if (!u_dut.leaf_normal[j] || !u_dut.slot_positive[j] || (!any_refuse && offered[j])) begin
+        if (!u_dut.leaf_offer[j] || !u_dut.slot_positive[j] || offered[j]) begin
           positive_passed_q[j] <= '0;
-        end else if (!any_refuse) begin
+        end else begin
           positive_passed_q[j] <= positive_passed_q[j] + 1'b1;
         end
       end
@@ -118,8 +118,19 @@ module smie_arb_group_formal
   always_comb begin
     if (rst_n) begin
       for (int j = 0; j < GROUP_SLOTS; j++) begin
-        assert (refuse_passed_q[j] < (GROUP_SLOT_W + 1)'(GROUP_SLOTS));
         assert (positive_passed_q[j] < (GROUP_SLOT_W + 1)'(GROUP_SLOTS));
+      end
+      assert (u_dut.cand_a0.valid == (any_offer || (u_dut.leaf_late != '0)));
+      if (u_dut.cand_a0.valid) begin
+        assert (u_dut.cand_a0.late == !any_offer);
+        if (u_dut.cand_a0.late) begin
+          assert ((u_dut.leaf_late & offered) != '0);
+        end else begin
+          assert ((u_dut.leaf_offer & offered) != '0);
+        end
+      end
+      if (!any_positive && ((u_dut.leaf_offer & u_dut.slot_ready) != '0)) begin
+        assert ((offered & u_dut.leaf_offer & u_dut.slot_ready) != '0);
       end
     end
   end

@@ -9,8 +9,8 @@ module smie_arb_chk
     input logic                                      arb_optable_pick_valid,
     input smie_list_t                                arb_optable_pick_list,
     input logic                                      arb_optable_pick_refuse,
-    input logic        [          1:0]               optable_arb_append_valid,
-    input smie_list_t  [          1:0]               optable_arb_append_list,
+    input logic        [          2:0]               optable_arb_append_valid,
+    input smie_list_t  [          2:0]               optable_arb_append_list,
     input logic        [NUM_SLOTS-1:0]               optable_arb_wback_stale,
     input logic        [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
     input logic        [NUM_SLOTS-1:0]               keystore_arb_slot_hold,
@@ -27,14 +27,16 @@ module smie_arb_chk
     input logic        [NUM_PORTS-1:0][  SLOT_W-1:0] ingress_arb_rdone_slot,
     input logic        [NUM_PORTS-1:0]               ingress_arb_bdone_valid,
     input logic        [NUM_PORTS-1:0][  SLOT_W-1:0] ingress_arb_bdone_slot,
-    input logic        [   NUM_SRCS:0]               req_eligible_a2,
-    input logic        [   NUM_SRCS:0]               req_positive_a2,
-    input logic        [   NUM_SRCS:0]               req_ready_a2,
-    input logic        [   NUM_SRCS:0]               req_first_a2,
+    input logic        [ NUM_SRCS-1:0]               req_eligible_a2,
+    input logic        [ NUM_SRCS-1:0]               req_backlog_a2,
+    input logic        [ NUM_SRCS-1:0]               req_late_a2,
+    input logic        [ NUM_SRCS-1:0]               req_positive_a2,
+    input logic        [ NUM_SRCS-1:0]               req_ready_a2,
+    input logic        [ NUM_SRCS-1:0]               req_first_a2,
     input logic                                      req_refill_a2,
     input logic                                      req_alone_a2,
-    input logic        [   NUM_SRCS:0][WEIGHT_W-1:0] req_weight,
-    input logic signed [DEFICIT_W-1:0]               req_deficit_q           [NUM_SRCS+1]
+    input logic        [ NUM_SRCS-1:0][WEIGHT_W-1:0] req_weight,
+    input logic signed [DEFICIT_W-1:0]               req_deficit_q           [NUM_SRCS]
 );
 
   // lowest deficit, the largest MAC cost charged just above the floor
@@ -42,7 +44,7 @@ module smie_arb_chk
 
   logic          [LIST_COUNT_W-1:0]            queued_count_q     [ NUM_LISTS];
   logic          [LIST_INDEX_W-1:0]            pick_index;
-  logic          [LIST_INDEX_W-1:0]            append_index       [         2];
+  logic          [LIST_INDEX_W-1:0]            append_index       [         3];
   logic                                        pick_normal;
   logic                                        pick_capped;
   logic                                        pick_read;
@@ -54,15 +56,16 @@ module smie_arb_chk
   logic          [   NUM_SLOTS-1:0][CAP_W-1:0] max_wr_prev_q;
   logic                                        tweak_block_prev_q;
   logic                                        pick_empty;
-  logic          [      NUM_SRCS:0]            alone_pick_q;
-  logic          [      NUM_SRCS:0]            tier_pick_q;
-  int                                          alone_low_q        [NUM_SRCS+1];
-  int                                          deficit_prev_q     [NUM_SRCS+1];
-  int                                          quantum_prev_q     [NUM_SRCS+1];
+  logic          [    NUM_SRCS-1:0]            alone_pick_q;
+  logic          [    NUM_SRCS-1:0]            tier_pick_q;
+  int                                          alone_low_q        [  NUM_SRCS];
+  int                                          deficit_prev_q     [  NUM_SRCS];
+  int                                          quantum_prev_q     [  NUM_SRCS];
 
   assign pick_index = list_index(arb_optable_pick_list);
   assign append_index[0] = list_index(optable_arb_append_list[0]);
   assign append_index[1] = list_index(optable_arb_append_list[1]);
+  assign append_index[2] = list_index(optable_arb_append_list[2]);
   assign pick_kind = class_kind(
       arb_optable_pick_list.class_index, arb_optable_pick_list.src == SRC_W'(SRC_MAINT)
   );
@@ -71,25 +74,24 @@ module smie_arb_chk
   assign pick_capped = pick_normal && (arb_optable_pick_list.src != SRC_W'(SRC_MAINT)) &&
       (pick_kind inside {OP_READ, OP_WRITE, OP_PWRITE});
 
-  // queued entries of every list less the picks made, three updates per cycle in turn
+  // queued entries of every list less the picks made, four updates per cycle in turn
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_count_q <= '{default: '0};
     end else begin
-      logic [LIST_COUNT_W-1:0] count[3];
-      logic [LIST_INDEX_W-1:0] index[3];
-      logic                    up   [3];
-      logic                    down [3];
-      index[0] = append_index[0];
-      index[1] = append_index[1];
-      index[2] = pick_index;
-      up[0] = optable_arb_append_valid[0];
-      up[1] = optable_arb_append_valid[1];
-      up[2] = 1'b0;
-      down[0] = 1'b0;
-      down[1] = 1'b0;
-      down[2] = arb_optable_pick_valid;
+      logic [LIST_COUNT_W-1:0] count[4];
+      logic [LIST_INDEX_W-1:0] index[4];
+      logic                    up   [4];
+      logic                    down [4];
       for (int e = 0; e < 3; e++) begin
+        index[e] = append_index[e];
+        up[e] = optable_arb_append_valid[e];
+        down[e] = 1'b0;
+      end
+      index[3] = pick_index;
+      up[3] = 1'b0;
+      down[3] = arb_optable_pick_valid;
+      for (int e = 0; e < 4; e++) begin
         count[e] = queued_count_q[index[e]];
         for (int f = 0; f < e; f++) begin
           if (index[f] == index[e]) begin
@@ -98,7 +100,7 @@ module smie_arb_chk
         end
         count[e] = count[e] + LIST_COUNT_W'(up[e]) - LIST_COUNT_W'(down[e]);
       end
-      for (int e = 0; e < 3; e++) begin
+      for (int e = 0; e < 4; e++) begin
         if (up[e] || down[e]) begin
           queued_count_q[index[e]] <= count[e];
         end
@@ -133,7 +135,7 @@ module smie_arb_chk
       deficit_prev_q <= '{default: 0};
       quantum_prev_q <= '{default: 0};
     end else begin
-      for (int i = 0; i <= NUM_SRCS; i++) begin
+      for (int i = 0; i < NUM_SRCS; i++) begin
         alone_pick_q[i] <= req_first_a2[i] && req_alone_a2;
         tier_pick_q[i] <= req_first_a2[i] && (req_positive_a2[i] ||
             (req_refill_a2 && req_ready_a2[i]));
@@ -153,7 +155,7 @@ module smie_arb_chk
   // Deficits stay between the floor less one charge and one quantum. A pick made alone leaves
   // no new debt, and a pick of a positive requester or of one that a refill makes positive
   // leaves at most one MAC slot of debt.
-  for (genvar i = 0; i <= NUM_SRCS; i++) begin : g_req
+  for (genvar i = 0; i < NUM_SRCS; i++) begin : g_req
     a_deficit_low :
     assert property (@(posedge clk) disable iff (!rst_n) int'(req_deficit_q[i]) >= DEBT_LIMIT);
 
@@ -176,9 +178,24 @@ module smie_arb_chk
   a_pick_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) arb_optable_pick_valid |-> !pick_empty);
 
+  // a refusal list is picked only as the list of its own source
   a_pick_refusal_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_optable_pick_valid && arb_optable_pick_list.refuse |-> arb_optable_pick_refuse);
+    arb_optable_pick_valid && arb_optable_pick_list.refuse |-> arb_optable_pick_refuse &&
+        (arb_optable_pick_list == refuse_list(arb_optable_pick_list.src)));
+
+  // the merge lanes never append to one list in a cycle, so a count rises by two at most
+  a_append_merge_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    optable_arb_append_valid[1] && optable_arb_append_valid[2] |->
+        optable_arb_append_list[1] != optable_arb_append_list[2]);
+
+  // a late candidate without cap or credit room is neither picked nor counted as waiting
+  for (genvar i = 0; i < NUM_SRCS; i++) begin : g_late
+    a_late_no_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_late_a2[i] && !req_backlog_a2[i] |-> !req_eligible_a2[i]);
+  end
 
   // a stale write-back is never picked as normal
   a_wback_stale :
@@ -218,10 +235,10 @@ module smie_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) credit_wq_q <= 8'(WQ_DEPTH));
 
   a_credit_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_ar_q <= 8'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ar_q <= 8'd32);
 
   a_credit_wtag :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_wtag_q <= 8'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_wtag_q <= 8'd32);
 
   // meter never overdrawn by more than one partial write
   a_meter :

@@ -6,8 +6,8 @@ module smie_arb_group_chk
 (
     input logic                                           clk,
     input logic                                           rst_n,
-    input logic           [GROUP_SLOTS-1:0]               leaf_refuse,
-    input logic           [GROUP_SLOTS-1:0]               leaf_normal,
+    input logic           [GROUP_SLOTS-1:0]               leaf_offer,
+    input logic           [GROUP_SLOTS-1:0]               leaf_late,
     input logic           [GROUP_SLOTS-1:0]               slot_positive,
     input logic           [GROUP_SLOTS-1:0]               slot_ready,
     input logic           [GROUP_SLOTS-1:0][WEIGHT_W-1:0] slot_weight,
@@ -18,7 +18,7 @@ module smie_arb_group_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input smie_list_t                                     pick_list_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    // only the validity and slot of the candidate are checked
+    // only the validity, tier and slot of the candidate are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input smie_arb_cand_t                                 cand_a0
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,18 +28,17 @@ module smie_arb_group_chk
   localparam int DEBT_LIMIT = int'(DEFICIT_FLOOR) - 1;
 
   // offers that passed over each waiting slot
-  logic [GROUP_SLOTS-1:0][GROUP_SLOT_W:0] refuse_passed_q;
   logic [GROUP_SLOTS-1:0][GROUP_SLOT_W:0] positive_passed_q;
   logic [GROUP_SLOTS-1:0]                 offered;
-  logic                                   any_refuse;
+  logic                                   any_offer;
   logic                                   any_positive;
   logic [GROUP_SLOTS-1:0]                 alone_pick_q;
   int                                     alone_low_q       [GROUP_SLOTS];
   int                                     deficit_prev_q    [GROUP_SLOTS];
   int                                     quantum_prev_q    [GROUP_SLOTS];
 
-  assign any_refuse   = leaf_refuse != '0;
-  assign any_positive = (leaf_normal & slot_positive) != '0;
+  assign any_offer    = leaf_offer != '0;
+  assign any_positive = (leaf_offer & slot_positive) != '0;
 
   always_comb begin
     for (int j = 0; j < GROUP_SLOTS; j++) begin
@@ -49,36 +48,36 @@ module smie_arb_group_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_passed_q   <= '0;
       positive_passed_q <= '0;
     end else begin
       for (int j = 0; j < GROUP_SLOTS; j++) begin
-        if (!leaf_refuse[j] || offered[j]) begin
-          refuse_passed_q[j] <= '0;
-        end else begin
-          refuse_passed_q[j] <= refuse_passed_q[j] + 1'b1;
-        end
-        if (!leaf_normal[j] || !slot_positive[j] || (!any_refuse && offered[j])) begin
+        if (!leaf_offer[j] || !slot_positive[j] || offered[j]) begin
           positive_passed_q[j] <= '0;
-        end else if (!any_refuse) begin
+        end else begin
           positive_passed_q[j] <= positive_passed_q[j] + 1'b1;
         end
       end
     end
   end
 
-  // A slot with a refusal in every cycle is offered within GROUP_SLOTS cycles, and a slot with a
-  // positive normal candidate within GROUP_SLOTS cycles in which the group offers no refusal.
+  // a slot with a refusal or normal candidate and a positive deficit is offered within
+  // GROUP_SLOTS cycles
   for (genvar j = 0; j < GROUP_SLOTS; j++) begin : g_slot
-    a_refuse_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_refuse[j] && (refuse_passed_q[j] == (GROUP_SLOT_W + 1)'(GROUP_SLOTS - 1)) |-> offered[j]);
-
     a_positive_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_normal[j] && slot_positive[j] && !any_refuse
+      leaf_offer[j] && slot_positive[j]
         && (positive_passed_q[j] == (GROUP_SLOT_W + 1)'(GROUP_SLOTS - 1)) |-> offered[j]);
   end
+
+  // a late candidate only when the group has no other, and never in place of one
+  a_late_tier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_a0.valid |-> (cand_a0.late == !any_offer) &&
+        ((cand_a0.late ? leaf_late : leaf_offer) & offered) != '0);
+
+  a_offer_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_a0.valid == (any_offer || (leaf_late != '0)));
 
   // picks and deficits of the last cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,11 +100,10 @@ module smie_arb_group_chk
   // without a positive slot the offer goes to a slot that a refill makes positive, if any
   a_ready_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !any_refuse && !any_positive && ((leaf_normal & slot_ready) != '0) |->
-        (offered & slot_ready) != '0);
+    !any_positive && ((leaf_offer & slot_ready) != '0) |-> (offered & leaf_offer & slot_ready) != '0);
 
   // slot deficits stay between the floor less one charge and one quantum, and a pick whose
-  // slot was the only normal candidate of its source leaves no new debt
+  // slot was the only refusal or normal candidate of its source leaves no new debt
   for (genvar j = 0; j < GROUP_SLOTS; j++) begin : g_deficit
     a_deficit_low :
     assert property (@(posedge clk) disable iff (!rst_n) int'(slot_deficit_q[j]) >= DEBT_LIMIT);

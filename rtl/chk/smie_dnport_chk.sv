@@ -2,7 +2,10 @@
 /* verilator lint_off SYNCASYNCNET */
 module smie_dnport_chk
   import smie_pkg::*;
-(
+#(
+    localparam int unsigned AR_FIFO_DEPTH = 32,
+    localparam int unsigned AR_CNT_W = $clog2(AR_FIFO_DEPTH + 1)
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic         [                 ID_W-1:0] m_axi_awid,
@@ -29,6 +32,7 @@ module smie_dnport_chk
     input smie_mac_in_t                             dnport_mac_rline,
     input logic                                     mac_dnport_rline_ready,
     input logic                                     ar_push_ready,
+    input logic         [             AR_CNT_W-1:0] ar_count,
     input logic         [$clog2(DN_RD_MAX + 1)-1:0] rd_inflight_q,
     input logic         [$clog2(DN_WR_MAX + 1)-1:0] wr_inflight_q
 );
@@ -101,6 +105,26 @@ module smie_dnport_chk
   // limits and credits
   a_ar_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) tweak_dnport_ar_valid |-> ar_push_ready);
+
+  // ar fifo, its depth is the arbiter credit
+  logic [AR_CNT_W:0] ar_outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_outstanding_q <= '0;
+    end else begin
+      ar_outstanding_q <= ar_outstanding_q + (AR_CNT_W + 1)'(tweak_dnport_ar_valid)
+          - (AR_CNT_W + 1)'(dnport_arb_ar_credit);
+    end
+  end
+
+  a_ar_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_outstanding_q <= (AR_CNT_W + 1)'(AR_FIFO_DEPTH));
+
+  a_ar_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (AR_CNT_W + 1)'(ar_count) + (AR_CNT_W + 1)'(dnport_arb_ar_credit) == ar_outstanding_q);
 
   a_credit_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) dnport_arb_ar_credit |-> $past(ar_fire));

@@ -2,7 +2,7 @@ module smie_wpath_chk
   import smie_pkg::*;
 #(
     parameter int unsigned MERGE_Q_DEPTH = 32,
-    localparam int unsigned WTAG_FIFO_DEPTH = 16,
+    localparam int unsigned WTAG_FIFO_DEPTH = 32,
     localparam int unsigned WTAG_CNT_W = $clog2(WTAG_FIFO_DEPTH + 1),
     localparam int unsigned MERGE_Q_CNT_W = $clog2(MERGE_Q_DEPTH + 1),
     localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1)
