@@ -43,9 +43,11 @@ module smie_ingress
     input  logic              s_axi_rready,
 
     // arrivals
-    output logic      ingress_optable_req_valid,
-    output smie_req_t ingress_optable_req,
-    input  logic      optable_ingress_req_ready,
+    output logic                   ingress_optable_req_valid,
+    output smie_req_t              ingress_optable_req,
+    input  logic                   optable_ingress_req_ready,
+    output logic                   ingress_optable_next_valid,
+    output logic      [TIME_W-1:0] ingress_optable_next_time,
 
     // write data beats
     output logic                ingress_wpath_wbeat_valid,
@@ -73,33 +75,33 @@ module smie_ingress
     output logic [SLOT_W-1:0] ingress_top_bdone_slot
 );
 
-  localparam int unsigned ARRIVAL_OUT_DEPTH = 2;
   localparam int unsigned WRITE_SEQ_W = WR_TRK_W + 1;
 
-  smie_req_t                                     read_merge_req;
-  logic      [                  WRITE_SEQ_W-1:0] read_merge_writes_before;
-  logic      [                  WRITE_SEQ_W-1:0] write_merge_seq;
-  logic      [                  WRITE_SEQ_W-1:0] write_arrival_seq;
-  smie_req_t                                     write_merge_req;
-  logic                                          read_merge_req_valid;
-  logic                                          write_merge_req_valid;
-  logic                                          merge_read_req_pop;
-  logic                                          merge_write_req_pop;
-  logic                                          merge_take_write;
-  logic                                          merge_req_valid;
-  smie_req_t                                     merge_req;
-  logic                                          merge_out_ready;
-  logic                                          port_open_q;
-  logic                                          port_enable;
-
-  // the fill count of the output queue is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(ARRIVAL_OUT_DEPTH + 1)-1:0] merge_out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  smie_req_t                   read_merge_req;
+  logic      [WRITE_SEQ_W-1:0] read_merge_writes_before;
+  logic      [WRITE_SEQ_W-1:0] write_merge_seq;
+  logic      [WRITE_SEQ_W-1:0] write_arrival_seq;
+  smie_req_t                   write_merge_req;
+  logic                        read_merge_req_valid;
+  logic                        write_merge_req_valid;
+  logic                        merge_read_req_pop;
+  logic                        merge_write_req_pop;
+  logic                        merge_take_write;
+  logic                        merge_req_valid;
+  smie_req_t                   merge_req;
+  logic                        merge_out_ready;
+  logic                        merge_out_push;
+  logic                        out_pop;
+  logic                        out_head_valid_q;
+  smie_req_t                   out_head_q;
+  logic                        out_second_valid_q;
+  smie_req_t                   out_second_q;
+  logic                        port_open_q;
+  logic                        port_enable;
 
   // size, burst type and wlast carry no information for single-line requests
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          unused_axi_fields;
+  logic                        unused_axi_fields;
   assign unused_axi_fields = ^{s_axi_awsize, s_axi_awburst, s_axi_arsize, s_axi_arburst,
                                s_axi_wlast};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -199,20 +201,37 @@ module smie_ingress
   assign merge_write_req_pop = merge_out_ready && merge_take_write;
   assign merge_read_req_pop = merge_out_ready && read_merge_req_valid && !merge_take_write;
 
-  // registered arrival output, so that the op table merge starts from flops
-  smie_fifo #(
-      .DEPTH(ARRIVAL_OUT_DEPTH),
-      .WIDTH($bits(smie_req_t))
-  ) u_arrival_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(merge_req_valid),
-      .push_ready(merge_out_ready),
-      .push_data (merge_req),
-      .pop_valid (ingress_optable_req_valid),
-      .pop_ready (optable_ingress_req_ready),
-      .pop_data  (ingress_optable_req),
-      .count     (merge_out_count)
-  );
+  // Two-entry output queue of registers, so that the op table merge starts from flops. The
+  // second entry and the queue heads behind it give the next arrival of the port.
+  assign merge_out_ready = !out_second_valid_q;
+  assign merge_out_push = merge_req_valid && merge_out_ready;
+  assign out_pop = out_head_valid_q && optable_ingress_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_head_valid_q   <= 1'b0;
+      out_second_valid_q <= 1'b0;
+    end else begin
+      if (!out_head_valid_q || out_pop) begin
+        out_head_valid_q <= out_second_valid_q || merge_out_push;
+      end
+      out_second_valid_q <= out_second_valid_q ? !out_pop :
+          (merge_out_push && out_head_valid_q && !out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_head_valid_q || out_pop) begin
+      out_head_q <= out_second_valid_q ? out_second_q : merge_req;
+    end
+    if (merge_out_push && out_head_valid_q && !out_pop) begin
+      out_second_q <= merge_req;
+    end
+  end
+
+  assign ingress_optable_req_valid  = out_head_valid_q;
+  assign ingress_optable_req        = out_head_q;
+  assign ingress_optable_next_valid = out_second_valid_q || merge_req_valid;
+  assign ingress_optable_next_time  = out_second_valid_q ? out_second_q.arrival : merge_req.arrival;
 
 endmodule

@@ -7,9 +7,11 @@ module smie_optable
     output logic [TIME_W-1:0] optable_ingress_time,
 
     // arrivals, ports 0..3 then the maintenance source
-    input  logic      [NUM_SRCS-1:0] src_optable_req_valid,
-    input  smie_req_t [NUM_SRCS-1:0] src_optable_req,
-    output logic      [NUM_SRCS-1:0] optable_src_req_ready,
+    input  logic      [NUM_SRCS-1:0]             src_optable_req_valid,
+    input  smie_req_t [NUM_SRCS-1:0]             src_optable_req,
+    output logic      [NUM_SRCS-1:0]             optable_src_req_ready,
+    input  logic      [NUM_SRCS-1:0]             src_optable_next_valid,
+    input  logic      [NUM_SRCS-1:0][TIME_W-1:0] src_optable_next_time,
 
     // slot state
     input logic [NUM_SLOTS-1:0]               keystore_optable_slot_closing,
@@ -20,9 +22,9 @@ module smie_optable
     input  logic [NUM_DOMAINS-1:0] search_optable_job_stale,
     output logic [  NUM_SLOTS-1:0] optable_arb_wback_stale,
 
-    // appends, lane w then lane m
-    output logic       [1:0] optable_arb_append_valid,
-    output smie_list_t [1:0] optable_arb_append_list,
+    // appends of lanes w, m0 and m1
+    output logic       [2:0] optable_arb_append_valid,
+    output smie_list_t [2:0] optable_arb_append_list,
 
     // pick from the arbiter
     input logic       arb_optable_pick_valid,
@@ -57,127 +59,134 @@ module smie_optable
   localparam int unsigned NUM_CPL = 4;
   localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
   localparam int unsigned LANE_WAKE = 0;
-  localparam int unsigned LANE_MERGE = 1;
+  localparam int unsigned NUM_LANES = 2;
 
   // entry fields
-  logic          [      LINE_W-1:0]           entry_line_q                 [NUM_OPS];
-  logic          [       SRC_W-1:0]           entry_src_q                  [NUM_OPS];
-  logic          [       TRK_W-1:0]           entry_trk_q                  [NUM_OPS];
-  logic          [      SLOT_W-1:0]           entry_slot_q                 [NUM_OPS];
-  smie_op_kind_e [     NUM_OPS-1:0]           entry_kind_q;
-  logic          [    ID_KEY_W-1:0]           entry_id_key_q               [NUM_OPS];
-  smie_list_t                                 entry_list_q                 [NUM_OPS];
-  logic          [        OP_W-1:0]           entry_hazard_succ_q          [NUM_OPS];
-  logic          [        OP_W-1:0]           entry_id_succ_q              [NUM_OPS];
+  logic          [      LINE_W-1:0]                   entry_line_q                 [NUM_OPS];
+  logic          [       SRC_W-1:0]                   entry_src_q                  [NUM_OPS];
+  logic          [       TRK_W-1:0]                   entry_trk_q                  [NUM_OPS];
+  logic          [      SLOT_W-1:0]                   entry_slot_q                 [NUM_OPS];
+  smie_op_kind_e [     NUM_OPS-1:0]                   entry_kind_q;
+  logic          [    ID_KEY_W-1:0]                   entry_id_key_q               [NUM_OPS];
+  smie_list_t                                         entry_list_q                 [NUM_OPS];
+  logic          [        OP_W-1:0]                   entry_hazard_succ_q          [NUM_OPS];
+  logic          [        OP_W-1:0]                   entry_id_succ_q              [NUM_OPS];
 
   // entry flags
-  logic          [     NUM_OPS-1:0]           entry_valid_q;
-  logic          [     NUM_OPS-1:0]           entry_hazard_wait_q;
-  logic          [     NUM_OPS-1:0]           entry_id_wait_q;
-  logic          [     NUM_OPS-1:0]           entry_id_append_q;
-  logic          [     NUM_OPS-1:0]           entry_queued_q;
-  logic          [     NUM_OPS-1:0]           entry_granted_q;
-  logic          [     NUM_OPS-1:0]           entry_refuse_q;
-  logic          [     NUM_OPS-1:0]           entry_line_tail_q;
-  logic          [     NUM_OPS-1:0]           entry_id_tail_q;
-  logic          [     NUM_OPS-1:0]           entry_hazard_succ_valid_q;
-  logic          [     NUM_OPS-1:0]           entry_id_succ_valid_q;
+  logic          [     NUM_OPS-1:0]                   entry_valid_q;
+  logic          [     NUM_OPS-1:0]                   entry_hazard_wait_q;
+  logic          [     NUM_OPS-1:0]                   entry_id_wait_q;
+  logic          [     NUM_OPS-1:0]                   entry_id_append_q;
+  logic          [     NUM_OPS-1:0]                   entry_queued_q;
+  logic          [     NUM_OPS-1:0]                   entry_granted_q;
+  logic          [     NUM_OPS-1:0]                   entry_refuse_q;
+  logic          [     NUM_OPS-1:0]                   entry_line_tail_q;
+  logic          [     NUM_OPS-1:0]                   entry_id_tail_q;
+  logic          [     NUM_OPS-1:0]                   entry_hazard_succ_valid_q;
+  logic          [     NUM_OPS-1:0]                   entry_id_succ_valid_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     NUM_OPS-1:0]           entry_pending_q;
+  logic          [     NUM_OPS-1:0]                   entry_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     NUM_OPS-1:0]           entry_pending_set;
-  logic          [     NUM_OPS-1:0]           entry_hazard_wait_next;
-  logic          [     NUM_OPS-1:0]           entry_id_wait_next;
+  logic          [     NUM_OPS-1:0]                   entry_pending_set;
+  logic          [     NUM_OPS-1:0]                   entry_hazard_wait_next;
+  logic          [     NUM_OPS-1:0]                   entry_id_wait_next;
 
   // merge stage 0
-  logic                                       merge_valid_m0_q;
+  logic          [   NUM_LANES-1:0]                   merge_valid_m0_q;
   // the arrival stamp only orders the merge
   /* verilator lint_off UNUSEDSIGNAL */
-  smie_req_t                                  merge_req_m0_q;
+  smie_req_t     [   NUM_LANES-1:0]                   merge_req_m0_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [        OP_W-1:0]           merge_op_m0_q;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_op_m0_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       alloc_valid_q;
-  logic          [        OP_W-1:0]           alloc_op_q;
+  logic          [   NUM_LANES-1:0]                   alloc_valid_q;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] alloc_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [    ID_KEY_W-1:0]           merge_id_key_m0;
-  logic                                       merge_id_linked_m0;
-  logic          [     NUM_OPS-1:0]           merge_line_match_m0;
-  logic          [     NUM_OPS-1:0]           merge_id_match_m0;
-  logic                                       merge_line_forward_m0;
-  logic                                       merge_id_forward_m0;
-  logic          [        OP_W-1:0]           merge_line_match_op_m0;
-  logic          [        OP_W-1:0]           merge_id_match_op_m0;
+  logic          [   NUM_LANES-1:0][    ID_KEY_W-1:0] merge_id_key_m0;
+  logic          [   NUM_LANES-1:0]                   merge_id_linked_m0;
+  logic          [   NUM_LANES-1:0][     NUM_OPS-1:0] merge_line_match_m0;
+  logic          [   NUM_LANES-1:0][     NUM_OPS-1:0] merge_id_match_m0;
+  logic          [   NUM_LANES-1:0][   NUM_LANES-1:0] merge_line_forward_m0;
+  logic          [   NUM_LANES-1:0][   NUM_LANES-1:0] merge_id_forward_m0;
+  logic          [   NUM_LANES-1:0]                   merge_refuse_m0;
+  smie_list_t    [   NUM_LANES-1:0]                   merge_list_m0;
 
   // merge stage 1
-  logic                                       merge_valid_m1_q;
-  logic          [        OP_W-1:0]           merge_op_m1_q;
-  smie_op_kind_e                              merge_kind_m1_q;
-  logic          [       SRC_W-1:0]           merge_src_m1_q;
-  logic          [       TRK_W-1:0]           merge_trk_m1_q;
-  logic          [      SLOT_W-1:0]           merge_slot_m1_q;
-  logic          [      LINE_W-1:0]           merge_line_m1_q;
-  logic          [    ID_KEY_W-1:0]           merge_id_key_m1_q;
-  logic                                       merge_id_linked_m1_q;
-  logic                                       merge_refuse_m0;
-  smie_list_t                                 merge_list_m0;
-  smie_list_t                                 merge_list_m1_q;
-  logic          [LIST_INDEX_W-1:0]           merge_index_m1_q;
-  logic                                       merge_hazard_pred_valid_m1_q;
-  logic          [        OP_W-1:0]           merge_hazard_pred_m1_q;
-  logic                                       merge_id_pred_valid_m1_q;
-  logic          [        OP_W-1:0]           merge_id_pred_m1_q;
-  logic                                       merge_refuse_m1;
-  logic                                       merge_refuse_m1_q;
-  smie_list_t                                 merge_list_m1;
-  logic                                       merge_hazard_wait_m1;
-  logic                                       merge_id_wait_m1;
-  logic                                       merge_id_same_list_m1;
-  logic                                       merge_id_pending_m1;
-  logic                                       merge_append_m1;
-  logic                                       merge_pending_m1;
-  logic          [     NUM_OPS-1:0]           merge_vec_m1;
+  logic          [   NUM_LANES-1:0]                   merge_valid_m1_q;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_op_m1_q;
+  smie_op_kind_e [   NUM_LANES-1:0]                   merge_kind_m1_q;
+  logic          [   NUM_LANES-1:0][       SRC_W-1:0] merge_src_m1_q;
+  logic          [   NUM_LANES-1:0][       TRK_W-1:0] merge_trk_m1_q;
+  logic          [   NUM_LANES-1:0][      SLOT_W-1:0] merge_slot_m1_q;
+  logic          [   NUM_LANES-1:0][      LINE_W-1:0] merge_line_m1_q;
+  logic          [   NUM_LANES-1:0][    ID_KEY_W-1:0] merge_id_key_m1_q;
+  logic          [   NUM_LANES-1:0]                   merge_id_linked_m1_q;
+  logic          [   NUM_LANES-1:0]                   merge_refuse_m1_q;
+  smie_list_t    [   NUM_LANES-1:0]                   merge_list_m1_q;
+  logic          [   NUM_LANES-1:0][LIST_INDEX_W-1:0] merge_index_m1_q;
+  logic          [   NUM_LANES-1:0]                   merge_hazard_pred_valid_m1_q;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_hazard_pred_m1_q;
+  logic          [   NUM_LANES-1:0]                   merge_id_pred_valid_m1_q;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_id_pred_m1_q;
+  logic          [   NUM_LANES-1:0]                   merge_hazard_wait_m1;
+  logic          [   NUM_LANES-1:0]                   merge_id_wait_m1;
+  logic          [   NUM_LANES-1:0]                   merge_id_same_list_m1;
+  logic          [   NUM_LANES-1:0]                   merge_id_pending_m1;
+  logic          [   NUM_LANES-1:0]                   merge_append_m1;
+  logic          [   NUM_LANES-1:0]                   merge_pending_m1;
+  logic          [   NUM_LANES-1:0][     NUM_OPS-1:0] merge_vec_m1;
+  logic          [     NUM_OPS-1:0]                   merge_written_m1;
+  logic          [     NUM_OPS-1:0]                   merge_hazard_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_id_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_id_append_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_queued_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_refuse_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_id_linked_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_line_pred_m1;
+  logic          [     NUM_OPS-1:0]                   merge_id_pred_m1;
+  logic          [     NUM_OPS-1:0]                   merge_hazard_succ_set_m1;
+  logic          [     NUM_OPS-1:0]                   merge_id_succ_set_m1;
 
   // completions, registered, refusals looped back from g1
-  logic          [     NUM_CPL-1:0]           cpl_valid_c1_q;
-  logic          [     NUM_CPL-1:0][OP_W-1:0] cpl_op_c1_q;
-  logic          [     NUM_OPS-1:0]           cpl_vec_c1;
-  logic          [     NUM_OPS-1:0]           hazard_clear_c1;
+  logic          [     NUM_CPL-1:0]                   cpl_valid_c1_q;
+  logic          [     NUM_CPL-1:0][        OP_W-1:0] cpl_op_c1_q;
+  logic          [     NUM_OPS-1:0]                   cpl_vec_c1;
+  logic          [     NUM_OPS-1:0]                   hazard_clear_c1;
 
   // grant stages
-  logic                                       pick_valid_g0;
-  logic          [        OP_W-1:0]           pick_op_g0;
-  logic          [     NUM_OPS-1:0]           pick_vec_g0;
-  logic                                       grant_valid_g1_q;
-  logic                                       grant_refuse_g1_q;
-  logic          [        OP_W-1:0]           grant_op_g1_q;
-  logic          [LIST_INDEX_W-1:0]           pick_index_g0;
-  logic          [LIST_INDEX_W-1:0]           grant_index_g1_q;
-  logic          [     NUM_OPS-1:0]           id_clear_g1;
-  smie_ctx_t                                  grant_ctx_g1;
-  logic          [      SLOT_W-1:0]           grant_slot_g1;
+  logic                                               pick_valid_g0;
+  logic          [        OP_W-1:0]                   pick_op_g0;
+  logic          [     NUM_OPS-1:0]                   pick_vec_g0;
+  logic                                               grant_valid_g1_q;
+  logic                                               grant_refuse_g1_q;
+  logic          [        OP_W-1:0]                   grant_op_g1_q;
+  logic          [LIST_INDEX_W-1:0]                   pick_index_g0;
+  logic          [LIST_INDEX_W-1:0]                   grant_index_g1_q;
+  logic          [     NUM_OPS-1:0]                   id_clear_g1;
+  smie_ctx_t                                          grant_ctx_g1;
+  logic          [      SLOT_W-1:0]                   grant_slot_g1;
 
   // wake stages
-  logic                                       wake_fast_valid_w0;
-  logic          [        OP_W-1:0]           wake_fast_op_w0;
-  logic          [     NUM_OPS-1:0]           wake_fast_vec_w0;
-  logic                                       wake_valid_w1_q;
-  logic          [        OP_W-1:0]           wake_op_w1_q;
-  logic                                       wake_valid_w2_q;
-  logic          [        OP_W-1:0]           wake_op_w2_q;
-  smie_list_t                                 wake_list_w2_q;
-  logic          [LIST_INDEX_W-1:0]           wake_index_w2_q;
-  logic          [     NUM_OPS-1:0]           id_clear_w1;
-  logic                                       id_release_g1;
-  logic                                       id_release_w1;
-  logic          [     NUM_OPS-1:0]           wake_vec_w2;
+  logic                                               wake_fast_valid_w0;
+  logic          [        OP_W-1:0]                   wake_fast_op_w0;
+  logic          [     NUM_OPS-1:0]                   wake_fast_vec_w0;
+  logic                                               wake_valid_w1_q;
+  logic          [        OP_W-1:0]                   wake_op_w1_q;
+  logic                                               wake_valid_w2_q;
+  logic          [        OP_W-1:0]                   wake_op_w2_q;
+  smie_list_t                                         wake_list_w2_q;
+  logic          [LIST_INDEX_W-1:0]                   wake_index_w2_q;
+  logic          [     NUM_OPS-1:0]                   id_clear_w1;
+  logic                                               id_release_g1;
+  logic                                               id_release_w1;
+  logic          [     NUM_OPS-1:0]                   wake_vec_w2;
 
   // release query
-  logic          [      SLOT_W-1:0]           query_slot_q;
-  logic          [     NUM_OPS-1:0]           query_match;
-  logic                                       query_maint_merge;
+  logic          [      SLOT_W-1:0]                   query_slot_q;
+  logic          [     NUM_OPS-1:0]                   query_match;
+  logic                                               query_maint_merge;
 
   function automatic logic [NUM_OPS-1:0] op_bit_mask(int b);
     logic [NUM_OPS-1:0] mask;
@@ -212,128 +221,163 @@ module smie_optable
   end
 
   smie_optable_merge u_merge (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .src_optable_req_valid(src_optable_req_valid),
-      .src_optable_req      (src_optable_req),
-      .optable_src_req_ready(optable_src_req_ready),
-      .entry_valid_q        (entry_valid_q),
-      .merge_valid_m1_q     (merge_valid_m1_q),
-      .merge_op_m1_q        (merge_op_m1_q),
-      .merge_valid_m0_q     (merge_valid_m0_q),
-      .merge_req_m0_q       (merge_req_m0_q),
-      .merge_op_m0_q        (merge_op_m0_q),
-      .alloc_valid_q        (alloc_valid_q),
-      .alloc_op_q           (alloc_op_q)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .optable_ingress_time  (optable_ingress_time),
+      .src_optable_req_valid (src_optable_req_valid),
+      .src_optable_req       (src_optable_req),
+      .optable_src_req_ready (optable_src_req_ready),
+      .src_optable_next_valid(src_optable_next_valid),
+      .src_optable_next_time (src_optable_next_time),
+      .entry_valid_q         (entry_valid_q),
+      .merge_valid_m1_q      (merge_valid_m1_q),
+      .merge_op_m1_q         (merge_op_m1_q),
+      .merge_valid_m0_q      (merge_valid_m0_q),
+      .merge_req_m0_q        (merge_req_m0_q),
+      .merge_op_m0_q         (merge_op_m0_q),
+      .alloc_valid_q         (alloc_valid_q),
+      .alloc_op_q            (alloc_op_q)
   );
 
-  // merge stage 0, compare with the line and id tails
-  assign merge_id_linked_m0 = op_is_upstream_write(
-      merge_req_m0_q.kind
-  ) || (merge_req_m0_q.kind == OP_READ);
-  assign merge_id_key_m0 = {
-    merge_req_m0_q.src, merge_req_m0_q.kind == OP_READ, merge_req_m0_q.axi_id
-  };
-
+  // merge stage 0, compare each lane with the line and id tails
   always_comb begin
-    for (int i = 0; i < NUM_OPS; i++) begin
-      merge_line_match_m0[i] = entry_valid_q[i] && entry_line_tail_q[i] && !cpl_vec_c1[i] &&
-          (entry_line_q[i] == merge_req_m0_q.line);
-      merge_id_match_m0[i] = entry_id_tail_q[i] && (entry_id_key_q[i] == merge_id_key_m0);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      merge_id_linked_m0[l] = op_is_upstream_write(merge_req_m0_q[l].kind) ||
+          (merge_req_m0_q[l].kind == OP_READ);
+      merge_id_key_m0[l] = {
+        merge_req_m0_q[l].src, merge_req_m0_q[l].kind == OP_READ, merge_req_m0_q[l].axi_id
+      };
+      for (int i = 0; i < NUM_OPS; i++) begin
+        merge_line_match_m0[l][i] = entry_valid_q[i] && entry_line_tail_q[i] &&
+            !cpl_vec_c1[i] && (entry_line_q[i] == merge_req_m0_q[l].line);
+        merge_id_match_m0[l][i] = entry_id_tail_q[i] && (entry_id_key_q[i] == merge_id_key_m0[l]);
+      end
     end
   end
 
-  // an arrival one stage ahead is younger than every tail of the table
-  assign merge_line_forward_m0 = merge_valid_m1_q && (merge_line_m1_q == merge_req_m0_q.line);
-  assign merge_id_forward_m0 = merge_valid_m1_q && merge_id_linked_m1_q &&
-      (merge_id_key_m1_q == merge_id_key_m0);
-  assign merge_line_match_op_m0 = encode_op(merge_line_match_m0);
-  assign merge_id_match_op_m0 = encode_op(merge_id_match_m0);
+  // An arrival one stage ahead is younger than every tail of the table. The lanes of stage 1
+  // differ in line and source, so at most one of them matches on the line and one on the id.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        merge_line_forward_m0[l][k] = merge_valid_m1_q[k] &&
+            (merge_line_m1_q[k] == merge_req_m0_q[l].line);
+        merge_id_forward_m0[l][k] = merge_valid_m1_q[k] && merge_id_linked_m1_q[k] &&
+            (merge_id_key_m1_q[k] == merge_id_key_m0[l]);
+      end
+    end
+  end
+
+  // the refused mark and the list, one cycle after the arrival is accepted
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      merge_refuse_m0[l] = keystore_optable_slot_closing[merge_req_m0_q[l].slot];
+      merge_list_m0[l] = merge_refuse_m0[l] ? refuse_list(
+        merge_req_m0_q[l].src
+      ) :
+      '{
+          refuse: 1'b0,
+          class_index: op_class(merge_req_m0_q[l].kind),
+          src: merge_req_m0_q[l].src,
+          slot: merge_req_m0_q[l].slot
+      };
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_valid_m1_q <= 1'b0;
+      merge_valid_m1_q <= '0;
     end else begin
       merge_valid_m1_q <= merge_valid_m0_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (merge_valid_m0_q) begin
-      merge_op_m1_q <= merge_op_m0_q;
-      merge_kind_m1_q <= merge_req_m0_q.kind;
-      merge_src_m1_q <= merge_req_m0_q.src;
-      merge_trk_m1_q <= merge_req_m0_q.trk;
-      merge_slot_m1_q <= merge_req_m0_q.slot;
-      merge_line_m1_q <= merge_req_m0_q.line;
-      merge_id_key_m1_q <= merge_id_key_m0;
-      merge_id_linked_m1_q <= merge_id_linked_m0;
-      merge_refuse_m1_q <= merge_refuse_m0;
-      merge_list_m1_q <= merge_list_m0;
-      merge_index_m1_q <= list_index(merge_list_m0);
-      merge_hazard_pred_valid_m1_q <= merge_line_forward_m0 || (|merge_line_match_m0);
-      merge_hazard_pred_m1_q <= merge_line_forward_m0 ? merge_op_m1_q : merge_line_match_op_m0;
-      merge_id_pred_valid_m1_q <= merge_id_linked_m0 &&
-          (merge_id_forward_m0 || (|merge_id_match_m0));
-      merge_id_pred_m1_q <= merge_id_forward_m0 ? merge_op_m1_q : merge_id_match_op_m0;
-    end
-  end
-
-  // the refused mark and the list, one cycle after the arrival is accepted
-  assign merge_refuse_m0 = keystore_optable_slot_closing[merge_req_m0_q.slot];
-  assign merge_list_m0 = merge_refuse_m0 ? REFUSE_LIST_ID : '{
-          refuse: 1'b0,
-          class_index: op_class(merge_req_m0_q.kind),
-          src: merge_req_m0_q.src,
-          slot: merge_req_m0_q.slot
-      };
-
-  // merge stage 1, links from the registered state of the predecessors
-  assign merge_refuse_m1 = merge_refuse_m1_q;
-  assign merge_list_m1 = merge_list_m1_q;
-  assign merge_hazard_wait_m1 = merge_hazard_pred_valid_m1_q && !cpl_vec_c1[merge_hazard_pred_m1_q];
-  assign merge_id_same_list_m1 = entry_list_q[merge_id_pred_m1_q] == merge_list_m1;
-
-  // A same-list predecessor in w1 has released its successor already, so the new entry takes
-  // no link but goes through the wake stages behind it.
-  always_comb begin
-    merge_id_wait_m1    = 1'b0;
-    merge_id_pending_m1 = 1'b0;
-    if (merge_id_pred_valid_m1_q && !entry_granted_q[merge_id_pred_m1_q]) begin
-      if (!merge_id_same_list_m1) begin
-        merge_id_wait_m1 = 1'b1;
-      end else if (entry_queued_q[merge_id_pred_m1_q] ||
-                   (wake_valid_w2_q && (wake_op_w2_q == merge_id_pred_m1_q))) begin
-        merge_id_wait_m1 = 1'b0;
-      end else if (wake_valid_w1_q && (wake_op_w1_q == merge_id_pred_m1_q)) begin
-        merge_id_pending_m1 = 1'b1;
-      end else begin
-        merge_id_wait_m1 = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (merge_valid_m0_q[l]) begin
+        merge_op_m1_q[l] <= merge_op_m0_q[l];
+        merge_kind_m1_q[l] <= merge_req_m0_q[l].kind;
+        merge_src_m1_q[l] <= merge_req_m0_q[l].src;
+        merge_trk_m1_q[l] <= merge_req_m0_q[l].trk;
+        merge_slot_m1_q[l] <= merge_req_m0_q[l].slot;
+        merge_line_m1_q[l] <= merge_req_m0_q[l].line;
+        merge_id_key_m1_q[l] <= merge_id_key_m0[l];
+        merge_id_linked_m1_q[l] <= merge_id_linked_m0[l];
+        merge_refuse_m1_q[l] <= merge_refuse_m0[l];
+        merge_list_m1_q[l] <= merge_list_m0[l];
+        merge_index_m1_q[l] <= list_index(merge_list_m0[l]);
+        merge_hazard_pred_valid_m1_q[l] <= (|merge_line_forward_m0[l]) || (|merge_line_match_m0[l]);
+        merge_hazard_pred_m1_q[l] <= merge_line_forward_m0[l][1] ? merge_op_m1_q[1] :
+            merge_line_forward_m0[l][0] ? merge_op_m1_q[0] :
+            encode_op(
+            merge_line_match_m0[l]
+        );
+        merge_id_pred_valid_m1_q[l] <= merge_id_linked_m0[l] &&
+            ((|merge_id_forward_m0[l]) || (|merge_id_match_m0[l]));
+        merge_id_pred_m1_q[l] <= merge_id_forward_m0[l][1] ? merge_op_m1_q[1] :
+            merge_id_forward_m0[l][0] ? merge_op_m1_q[0] :
+            encode_op(
+            merge_id_match_m0[l]
+        );
       end
     end
   end
 
-  assign merge_append_m1 = merge_valid_m1_q && !merge_hazard_wait_m1 && !merge_id_wait_m1 &&
-      !merge_id_pending_m1;
-  assign merge_pending_m1 = merge_valid_m1_q && !merge_hazard_wait_m1 && !merge_id_wait_m1 &&
-      merge_id_pending_m1;
-  assign merge_vec_m1 = decode_op(merge_valid_m1_q, merge_op_m1_q);
+  // merge stage 1, links from the registered state of the predecessors
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      merge_hazard_wait_m1[l] = merge_hazard_pred_valid_m1_q[l] &&
+          !cpl_vec_c1[merge_hazard_pred_m1_q[l]];
+      merge_id_same_list_m1[l] = entry_list_q[merge_id_pred_m1_q[l]] == merge_list_m1_q[l];
+    end
+  end
+
+  // A same-list predecessor in w1 has released its successor already, so the new entry takes
+  // no link but goes through the wake stages behind it.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [OP_W-1:0] pred;
+      pred = merge_id_pred_m1_q[l];
+      merge_id_wait_m1[l]    = 1'b0;
+      merge_id_pending_m1[l] = 1'b0;
+      if (merge_id_pred_valid_m1_q[l] && !entry_granted_q[pred]) begin
+        if (!merge_id_same_list_m1[l]) begin
+          merge_id_wait_m1[l] = 1'b1;
+        end else if (entry_queued_q[pred] || (wake_valid_w2_q && (wake_op_w2_q == pred))) begin
+          merge_id_wait_m1[l] = 1'b0;
+        end else if (wake_valid_w1_q && (wake_op_w1_q == pred)) begin
+          merge_id_pending_m1[l] = 1'b1;
+        end else begin
+          merge_id_wait_m1[l] = 1'b1;
+        end
+      end
+      merge_append_m1[l] = merge_valid_m1_q[l] && !merge_hazard_wait_m1[l] &&
+          !merge_id_wait_m1[l] && !merge_id_pending_m1[l];
+      merge_pending_m1[l] = merge_valid_m1_q[l] && !merge_hazard_wait_m1[l] &&
+          !merge_id_wait_m1[l] && merge_id_pending_m1[l];
+      merge_vec_m1[l] = decode_op(merge_valid_m1_q[l], merge_op_m1_q[l]);
+    end
+  end
+
+  assign merge_written_m1 = merge_vec_m1[0] | merge_vec_m1[1];
 
   always_ff @(posedge clk) begin
-    if (merge_valid_m1_q) begin
-      entry_line_q[merge_op_m1_q]   <= merge_line_m1_q;
-      entry_src_q[merge_op_m1_q]    <= merge_src_m1_q;
-      entry_trk_q[merge_op_m1_q]    <= merge_trk_m1_q;
-      entry_slot_q[merge_op_m1_q]   <= merge_slot_m1_q;
-      entry_kind_q[merge_op_m1_q]   <= merge_kind_m1_q;
-      entry_id_key_q[merge_op_m1_q] <= merge_id_key_m1_q;
-      entry_list_q[merge_op_m1_q]   <= merge_list_m1;
-    end
-    if (merge_valid_m1_q && merge_hazard_wait_m1) begin
-      entry_hazard_succ_q[merge_hazard_pred_m1_q] <= merge_op_m1_q;
-    end
-    if (merge_valid_m1_q && merge_id_wait_m1) begin
-      entry_id_succ_q[merge_id_pred_m1_q] <= merge_op_m1_q;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (merge_valid_m1_q[l]) begin
+        entry_line_q[merge_op_m1_q[l]]   <= merge_line_m1_q[l];
+        entry_src_q[merge_op_m1_q[l]]    <= merge_src_m1_q[l];
+        entry_trk_q[merge_op_m1_q[l]]    <= merge_trk_m1_q[l];
+        entry_slot_q[merge_op_m1_q[l]]   <= merge_slot_m1_q[l];
+        entry_kind_q[merge_op_m1_q[l]]   <= merge_kind_m1_q[l];
+        entry_id_key_q[merge_op_m1_q[l]] <= merge_id_key_m1_q[l];
+        entry_list_q[merge_op_m1_q[l]]   <= merge_list_m1_q[l];
+      end
+      if (merge_valid_m1_q[l] && merge_hazard_wait_m1[l]) begin
+        entry_hazard_succ_q[merge_hazard_pred_m1_q[l]] <= merge_op_m1_q[l];
+      end
+      if (merge_valid_m1_q[l] && merge_id_wait_m1[l]) begin
+        entry_id_succ_q[merge_id_pred_m1_q[l]] <= merge_op_m1_q[l];
+      end
     end
   end
 
@@ -424,9 +468,42 @@ module smie_optable
   // waits, and the entries that become pending
   assign entry_hazard_wait_next = entry_hazard_wait_q & ~hazard_clear_c1;
   assign entry_id_wait_next = entry_id_wait_q & ~id_clear_g1 & ~id_clear_w1;
-  assign entry_pending_set = ((entry_hazard_wait_q | entry_id_wait_q) &
-      ~(entry_hazard_wait_next | entry_id_wait_next) & ~wake_fast_vec_w0) |
-      (merge_pending_m1 ? merge_vec_m1 : '0);
+  always_comb begin
+    entry_pending_set = (entry_hazard_wait_q | entry_id_wait_q) &
+        ~(entry_hazard_wait_next | entry_id_wait_next) & ~wake_fast_vec_w0;
+    merge_hazard_set_m1 = '0;
+    merge_id_set_m1 = '0;
+    merge_id_append_set_m1 = '0;
+    merge_queued_set_m1 = '0;
+    merge_refuse_set_m1 = '0;
+    merge_id_linked_set_m1 = '0;
+    merge_line_pred_m1 = '0;
+    merge_id_pred_m1 = '0;
+    merge_hazard_succ_set_m1 = '0;
+    merge_id_succ_set_m1 = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      entry_pending_set |= merge_pending_m1[l] ? merge_vec_m1[l] : '0;
+      merge_hazard_set_m1 |= merge_hazard_wait_m1[l] ? merge_vec_m1[l] : '0;
+      merge_id_set_m1 |= merge_id_wait_m1[l] ? merge_vec_m1[l] : '0;
+      merge_id_append_set_m1 |= (merge_id_wait_m1[l] && merge_id_same_list_m1[l]) ?
+          merge_vec_m1[l] : '0;
+      merge_queued_set_m1 |= merge_append_m1[l] ? merge_vec_m1[l] : '0;
+      merge_refuse_set_m1 |= merge_refuse_m1_q[l] ? merge_vec_m1[l] : '0;
+      merge_id_linked_set_m1 |= merge_id_linked_m1_q[l] ? merge_vec_m1[l] : '0;
+      merge_line_pred_m1 |= decode_op(
+          merge_valid_m1_q[l] && merge_hazard_pred_valid_m1_q[l], merge_hazard_pred_m1_q[l]
+      );
+      merge_id_pred_m1 |= decode_op(
+          merge_valid_m1_q[l] && merge_id_pred_valid_m1_q[l], merge_id_pred_m1_q[l]
+      );
+      merge_hazard_succ_set_m1 |= decode_op(
+          merge_valid_m1_q[l] && merge_hazard_wait_m1[l], merge_hazard_pred_m1_q[l]
+      );
+      merge_id_succ_set_m1 |= decode_op(
+          merge_valid_m1_q[l] && merge_id_wait_m1[l], merge_id_pred_m1_q[l]
+      );
+    end
+  end
 
   smie_optable_wake u_wake (
       .clk               (clk),
@@ -458,56 +535,59 @@ module smie_optable
       entry_hazard_succ_valid_q <= '0;
       entry_id_succ_valid_q     <= '0;
     end else begin
-      entry_valid_q <= (entry_valid_q & ~cpl_vec_c1) | merge_vec_m1;
-      entry_hazard_wait_q <= (entry_hazard_wait_next & ~merge_vec_m1) |
-          (merge_hazard_wait_m1 ? merge_vec_m1 : '0);
-      entry_id_wait_q <= (entry_id_wait_next & ~merge_vec_m1) |
-          (merge_id_wait_m1 ? merge_vec_m1 : '0);
-      entry_id_append_q <= (entry_id_append_q & ~merge_vec_m1) |
-          (merge_id_wait_m1 && merge_id_same_list_m1 ? merge_vec_m1 : '0);
-      entry_queued_q <= (entry_queued_q & ~pick_vec_g0) | wake_vec_w2 |
-          (merge_append_m1 ? merge_vec_m1 : '0);
+      entry_valid_q <= (entry_valid_q & ~cpl_vec_c1) | merge_written_m1;
+      entry_hazard_wait_q <= (entry_hazard_wait_next & ~merge_written_m1) | merge_hazard_set_m1;
+      entry_id_wait_q <= (entry_id_wait_next & ~merge_written_m1) | merge_id_set_m1;
+      entry_id_append_q <= (entry_id_append_q & ~merge_written_m1) | merge_id_append_set_m1;
+      entry_queued_q <= (entry_queued_q & ~pick_vec_g0) | wake_vec_w2 | merge_queued_set_m1;
       entry_granted_q <= (entry_granted_q & ~cpl_vec_c1) | pick_vec_g0;
-      entry_refuse_q <= (entry_refuse_q & ~merge_vec_m1) | (merge_refuse_m1 ? merge_vec_m1 : '0);
-      entry_line_tail_q <= (entry_line_tail_q & ~cpl_vec_c1 & ~decode_op(
-          merge_valid_m1_q && merge_hazard_pred_valid_m1_q, merge_hazard_pred_m1_q
-      )) | merge_vec_m1;
-      entry_id_tail_q <= (entry_id_tail_q & ~pick_vec_g0 & ~decode_op(
-          merge_valid_m1_q && merge_id_pred_valid_m1_q, merge_id_pred_m1_q
-      )) | (merge_id_linked_m1_q ? merge_vec_m1 : '0);
-      entry_hazard_succ_valid_q <= (entry_hazard_succ_valid_q & ~cpl_vec_c1 & ~merge_vec_m1) |
-          decode_op(
-          merge_valid_m1_q && merge_hazard_wait_m1, merge_hazard_pred_m1_q
-      );
-      entry_id_succ_valid_q <= (entry_id_succ_valid_q & ~merge_vec_m1 & ~decode_op(
+      entry_refuse_q <= (entry_refuse_q & ~merge_written_m1) | merge_refuse_set_m1;
+      entry_line_tail_q <= (entry_line_tail_q & ~cpl_vec_c1 & ~merge_line_pred_m1) |
+          merge_written_m1;
+      entry_id_tail_q <= (entry_id_tail_q & ~pick_vec_g0 & ~merge_id_pred_m1) |
+          merge_id_linked_set_m1;
+      entry_hazard_succ_valid_q <= (entry_hazard_succ_valid_q & ~cpl_vec_c1 & ~merge_written_m1) |
+          merge_hazard_succ_set_m1;
+      entry_id_succ_valid_q <= (entry_id_succ_valid_q & ~merge_written_m1 & ~decode_op(
           id_release_g1, grant_op_g1_q
       ) & ~decode_op(
           id_release_w1, wake_op_w1_q
-      )) | decode_op(
-          merge_valid_m1_q && merge_id_wait_m1, merge_id_pred_m1_q
-      );
+      )) | merge_id_succ_set_m1;
     end
   end
 
   // appends, counted by the arbiter at the same edge
-  assign optable_arb_append_valid[LANE_WAKE]  = wake_valid_w2_q;
-  assign optable_arb_append_list[LANE_WAKE]   = wake_list_w2_q;
-  assign optable_arb_append_valid[LANE_MERGE] = merge_append_m1;
-  assign optable_arb_append_list[LANE_MERGE]  = merge_list_m1;
+  assign optable_arb_append_valid[LANE_WAKE] = wake_valid_w2_q;
+  assign optable_arb_append_list[LANE_WAKE]  = wake_list_w2_q;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_append
+    assign optable_arb_append_valid[LANE_WAKE+1+l] = merge_append_m1[l];
+    assign optable_arb_append_list[LANE_WAKE+1+l]  = merge_list_m1_q[l];
+  end
 
   // job of the ungranted unmarked write-back of each slot
   logic [NUM_SLOTS-1:0][DOMAIN_W-1:0] wback_job_q;
-  logic                               wback_record_m1;
+  logic [NUM_LANES-1:0]               wback_record_m1;
 
   // Only the search issues write-backs, one per job at a time, and a release waits for them,
   // so the last unmarked write-back merged for a slot is the only one that can be in its list.
-  assign wback_record_m1 = merge_valid_m1_q && (merge_kind_m1_q == OP_WBACK) && !merge_refuse_m1;
+  // Only the lane that carries the maintenance source can record one.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      wback_record_m1[l] = merge_valid_m1_q[l] && (merge_kind_m1_q[l] == OP_WBACK) &&
+          !merge_refuse_m1_q[l];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wback_job_q <= '0;
-    end else if (wback_record_m1) begin
-      wback_job_q[merge_slot_m1_q] <= merge_trk_m1_q[DOMAIN_W-1:0];
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (wback_record_m1[l]) begin
+          wback_job_q[merge_slot_m1_q[l]] <= merge_trk_m1_q[l][DOMAIN_W-1:0];
+        end
+      end
     end
   end
 
@@ -518,7 +598,7 @@ module smie_optable
   end
 
   // context with the domain and generation of this cycle
-  assign grant_slot_g1                        = entry_slot_q[grant_op_g1_q];
+  assign grant_slot_g1 = entry_slot_q[grant_op_g1_q];
 
   always_comb begin
     grant_ctx_g1        = '0;
@@ -561,9 +641,15 @@ module smie_optable
     end
   end
 
-  assign query_maint_merge = (merge_valid_m0_q && (merge_req_m0_q.src == SRC_W'(SRC_MAINT)) &&
-      (merge_req_m0_q.slot == query_slot_q)) || (merge_valid_m1_q &&
-      (merge_src_m1_q == SRC_W'(SRC_MAINT)) && (merge_slot_m1_q == query_slot_q));
+  always_comb begin
+    query_maint_merge = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      query_maint_merge |= merge_valid_m0_q[l] &&
+          (merge_req_m0_q[l].src == SRC_W'(SRC_MAINT)) && (merge_req_m0_q[l].slot == query_slot_q);
+      query_maint_merge |= merge_valid_m1_q[l] && (merge_src_m1_q[l] == SRC_W'(SRC_MAINT)) &&
+          (merge_slot_m1_q[l] == query_slot_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

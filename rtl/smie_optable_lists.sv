@@ -16,10 +16,10 @@ module smie_optable_lists
     input logic [ENTRY_W-1:0] wake_append_op_w2,
     input logic [INDEX_W-1:0] wake_append_index_w2,
 
-    // lane m, from merge stage 1
-    input logic               merge_append_valid_m1,
-    input logic [ENTRY_W-1:0] merge_append_op_m1,
-    input logic [INDEX_W-1:0] merge_append_index_m1,
+    // lanes m0 and m1, from merge stage 1, never on one list
+    input logic [1:0]              merge_append_valid_m1,
+    input logic [1:0][ENTRY_W-1:0] merge_append_op_m1,
+    input logic [1:0][INDEX_W-1:0] merge_append_index_m1,
 
     // pick in g0
     input  logic [INDEX_W-1:0] pick_index_g0,
@@ -31,25 +31,23 @@ module smie_optable_lists
     input logic [INDEX_W-1:0] grant_index_g1_q
 );
 
-  logic [ENTRY_W-1:0] list_head_q          [  LISTS];
-  logic [ENTRY_W-1:0] list_tail_q          [  LISTS];
-  logic [  LISTS-1:0] list_nonempty_q;
-  logic [  LISTS-1:0] list_nonempty_d;
-  logic [ENTRY_W-1:0] entry_next_q         [ENTRIES];
+  logic [ENTRY_W-1:0]              list_head_q          [  LISTS];
+  logic [ENTRY_W-1:0]              list_tail_q          [  LISTS];
+  logic [  LISTS-1:0]              list_nonempty_q;
+  logic [  LISTS-1:0]              list_nonempty_d;
+  logic [ENTRY_W-1:0]              entry_next_q         [ENTRIES];
 
-  logic [INDEX_W-1:0] wake_index_w2;
-  logic [INDEX_W-1:0] merge_index_m1;
-  logic [INDEX_W-1:0] grant_index_g1;
-  logic               pop_last_g1;
-  logic [ENTRY_W-1:0] pop_next_g1;
-  logic               wake_empty_w2;
-  logic [ENTRY_W-1:0] wake_tail_w2;
-  logic               merge_behind_wake_m1;
-  logic               merge_empty_m1;
-  logic [ENTRY_W-1:0] merge_tail_m1;
+  logic [INDEX_W-1:0]              wake_index_w2;
+  logic [INDEX_W-1:0]              grant_index_g1;
+  logic                            pop_last_g1;
+  logic [ENTRY_W-1:0]              pop_next_g1;
+  logic                            wake_empty_w2;
+  logic [ENTRY_W-1:0]              wake_tail_w2;
+  logic [        1:0]              merge_behind_wake_m1;
+  logic [        1:0]              merge_empty_m1;
+  logic [        1:0][ENTRY_W-1:0] merge_tail_m1;
 
   assign wake_index_w2 = wake_append_index_w2;
-  assign merge_index_m1 = merge_append_index_m1;
   assign grant_index_g1 = grant_index_g1_q;
 
   // pop in g1
@@ -64,10 +62,17 @@ module smie_optable_lists
   assign wake_empty_w2 = !list_nonempty_q[wake_index_w2] ||
       (grant_valid_g1_q && (grant_index_g1 == wake_index_w2) && pop_last_g1);
   assign wake_tail_w2 = list_tail_q[wake_index_w2];
-  assign merge_behind_wake_m1 = wake_append_valid_w2 && (wake_index_w2 == merge_index_m1);
-  assign merge_empty_m1 = !merge_behind_wake_m1 && (!list_nonempty_q[merge_index_m1] ||
-      (grant_valid_g1_q && (grant_index_g1 == merge_index_m1) && pop_last_g1));
-  assign merge_tail_m1 = merge_behind_wake_m1 ? wake_append_op_w2 : list_tail_q[merge_index_m1];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      merge_behind_wake_m1[k] = wake_append_valid_w2 && (wake_index_w2 == merge_append_index_m1[k]);
+      merge_empty_m1[k] = !merge_behind_wake_m1[k] &&
+          (!list_nonempty_q[merge_append_index_m1[k]] || (grant_valid_g1_q &&
+          (grant_index_g1 == merge_append_index_m1[k]) && pop_last_g1));
+      merge_tail_m1[k] = merge_behind_wake_m1[k] ? wake_append_op_w2 :
+          list_tail_q[merge_append_index_m1[k]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (grant_valid_g1_q && !pop_last_g1) begin
@@ -76,8 +81,10 @@ module smie_optable_lists
     if (wake_append_valid_w2 && wake_empty_w2) begin
       list_head_q[wake_index_w2] <= wake_append_op_w2;
     end
-    if (merge_append_valid_m1 && merge_empty_m1) begin
-      list_head_q[merge_index_m1] <= merge_append_op_m1;
+    for (int k = 0; k < 2; k++) begin
+      if (merge_append_valid_m1[k] && merge_empty_m1[k]) begin
+        list_head_q[merge_append_index_m1[k]] <= merge_append_op_m1[k];
+      end
     end
   end
 
@@ -85,8 +92,10 @@ module smie_optable_lists
     if (wake_append_valid_w2) begin
       list_tail_q[wake_index_w2] <= wake_append_op_w2;
     end
-    if (merge_append_valid_m1) begin
-      list_tail_q[merge_index_m1] <= merge_append_op_m1;
+    for (int k = 0; k < 2; k++) begin
+      if (merge_append_valid_m1[k]) begin
+        list_tail_q[merge_append_index_m1[k]] <= merge_append_op_m1[k];
+      end
     end
   end
 
@@ -94,8 +103,10 @@ module smie_optable_lists
     if (wake_append_valid_w2 && !wake_empty_w2) begin
       entry_next_q[wake_tail_w2] <= wake_append_op_w2;
     end
-    if (merge_append_valid_m1 && !merge_empty_m1) begin
-      entry_next_q[merge_tail_m1] <= merge_append_op_m1;
+    for (int k = 0; k < 2; k++) begin
+      if (merge_append_valid_m1[k] && !merge_empty_m1[k]) begin
+        entry_next_q[merge_tail_m1[k]] <= merge_append_op_m1[k];
+      end
     end
   end
 
@@ -107,8 +118,10 @@ module smie_optable_lists
     if (wake_append_valid_w2) begin
       list_nonempty_d[wake_index_w2] = 1'b1;
     end
-    if (merge_append_valid_m1) begin
-      list_nonempty_d[merge_index_m1] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (merge_append_valid_m1[k]) begin
+        list_nonempty_d[merge_append_index_m1[k]] = 1'b1;
+      end
     end
   end
 

@@ -138,8 +138,10 @@ module smie_top
   smie_req_t [NUM_SRCS-1:0]                src_optable_req;
   logic [NUM_SRCS-1:0]                     optable_src_req_ready;
   // ready lists between the op table and the arbiter
-  logic [1:0]                              optable_arb_append_valid;
-  smie_list_pkg::smie_list_t [1:0]         optable_arb_append_list;
+  logic [NUM_SRCS-1:0]                     src_optable_next_valid;
+  logic [NUM_SRCS-1:0][TIME_W-1:0]         src_optable_next_time;
+  logic [2:0]                              optable_arb_append_valid;
+  smie_list_pkg::smie_list_t [2:0]         optable_arb_append_list;
   logic [NUM_SLOTS-1:0]                    optable_arb_wback_stale;
   logic                                    arb_optable_pick_valid;
   smie_list_pkg::smie_list_t               arb_optable_pick_list;
@@ -298,6 +300,8 @@ module smie_top
       .ingress_optable_req_valid  (src_optable_req_valid[port]),
       .ingress_optable_req        (src_optable_req[port]),
       .optable_ingress_req_ready  (optable_src_req_ready[port]),
+      .ingress_optable_next_valid (src_optable_next_valid[port]),
+      .ingress_optable_next_time  (src_optable_next_time[port]),
       .ingress_wpath_wbeat_valid  (ingress_wpath_wbeat_valid[port]),
       .ingress_wpath_wbeat_trk    (ingress_wpath_wbeat_trk[port]),
       .ingress_wpath_wbeat_data   (ingress_wpath_wbeat_data[port]),
@@ -318,7 +322,10 @@ module smie_top
     );
   end
 
-  // maintenance source
+  // maintenance source, whose next request is stamped when it is taken
+  assign src_optable_next_valid[SRC_MAINT] = 1'b0;
+  assign src_optable_next_time[SRC_MAINT]  = '0;
+
   smie_maint u_maint (
     .clk                       (clk),
     .rst_n                     (rst_core_n),
@@ -443,6 +450,8 @@ module smie_top
     .src_optable_req_valid        (src_optable_req_valid),
     .src_optable_req              (src_optable_req),
     .optable_src_req_ready        (optable_src_req_ready),
+    .src_optable_next_valid       (src_optable_next_valid),
+    .src_optable_next_time        (src_optable_next_time),
     .keystore_optable_slot_closing(keystore_slot_closing),
     .keystore_optable_slot_domain (keystore_slot_domain),
     .keystore_optable_slot_gen    (keystore_slot_gen),

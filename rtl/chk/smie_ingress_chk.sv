@@ -31,6 +31,11 @@ module smie_ingress_chk
     input logic                         ingress_optable_req_valid,
     input smie_req_t                    ingress_optable_req,
     input logic                         optable_ingress_req_ready,
+    input logic                         ingress_optable_next_valid,
+    input logic        [    TIME_W-1:0] ingress_optable_next_time,
+    input logic                         out_head_valid_q,
+    input logic                         out_second_valid_q,
+    input smie_req_t                    out_second_q,
     input logic        [NUM_RD_TRK-1:0] ingress_rverify_order_ok,
     input logic                         rverify_ingress_r_valid,
     input logic                         wpath_ingress_bmac_valid,
@@ -313,6 +318,36 @@ module smie_ingress_chk
       && $stable(
       ingress_optable_req
   ));
+
+  // The next arrival is never older than the head, and the arrival handed on after a pop is the
+  // one shown as next at the pop.
+  logic              next_seen_q;
+  logic [TIME_W-1:0] next_seen_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seen_q      <= 1'b0;
+      next_seen_time_q <= '0;
+    end else if (ingress_optable_req_valid && optable_ingress_req_ready) begin
+      next_seen_q      <= ingress_optable_next_valid;
+      next_seen_time_q <= ingress_optable_next_time;
+    end
+  end
+
+  a_next_not_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_optable_req_valid && ingress_optable_next_valid |-> $signed(
+      ingress_optable_next_time - ingress_optable_req.arrival
+  ) >= 0);
+
+  a_next_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_optable_req_valid && next_seen_q |-> ingress_optable_req.arrival == next_seen_time_q);
+
+  a_next_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_second_valid_q |-> out_head_valid_q && ingress_optable_next_valid &&
+        (ingress_optable_next_time == out_second_q.arrival));
 
   // internal responses name a waiting tracker
   a_rsp_in_order :

@@ -17,13 +17,17 @@ module smie_optable_chk
     input logic          [  NUM_OPS-1:0]               entry_line_tail_q,
     input logic          [  NUM_OPS-1:0]               entry_id_tail_q,
     input smie_list_t                                  entry_list_q                [NUM_OPS],
-    input logic                                        alloc_valid_q,
-    input logic          [     OP_W-1:0]               alloc_op_q,
-    input logic                                        merge_valid_m1_q,
-    input logic          [     OP_W-1:0]               merge_op_m1_q,
-    input smie_op_kind_e                               merge_kind_m1_q,
-    input logic                                        merge_hazard_wait_m1,
-    input logic          [     OP_W-1:0]               merge_hazard_pred_m1_q,
+    input logic          [          1:0]               alloc_valid_q,
+    input logic          [          1:0][    OP_W-1:0] alloc_op_q,
+    input logic          [          1:0]               merge_valid_m0_q,
+    input logic          [          1:0][    OP_W-1:0] merge_op_m0_q,
+    input logic          [          1:0]               merge_valid_m1_q,
+    input logic          [          1:0][    OP_W-1:0] merge_op_m1_q,
+    input smie_op_kind_e [          1:0]               merge_kind_m1_q,
+    input logic          [          1:0][  LINE_W-1:0] merge_line_m1_q,
+    input logic          [          1:0][   SRC_W-1:0] merge_src_m1_q,
+    input logic          [          1:0]               merge_hazard_wait_m1,
+    input logic          [          1:0][    OP_W-1:0] merge_hazard_pred_m1_q,
     input smie_op_kind_e [  NUM_OPS-1:0]               entry_kind_q,
     input logic                                        pick_valid_g0,
     input logic          [     OP_W-1:0]               pick_op_g0,
@@ -37,13 +41,16 @@ module smie_optable_chk
     input logic          [     OP_W-1:0]               wake_fast_op_w0,
     input logic                                        grant_valid_g1_q,
     input logic          [     OP_W-1:0]               grant_op_g1_q,
-    input logic          [          1:0]               optable_arb_append_valid,
-    input smie_list_t    [          1:0]               optable_arb_append_list,
+    input logic          [          2:0]               optable_arb_append_valid,
+    input smie_list_t    [          2:0]               optable_arb_append_list,
     input logic          [          3:0]               cpl_valid_c1_q,
     input logic          [          3:0][    OP_W-1:0] cpl_op_c1_q,
     input logic          [ NUM_SRCS-1:0]               src_optable_req_valid,
     input smie_req_t     [ NUM_SRCS-1:0]               src_optable_req,
     input logic          [ NUM_SRCS-1:0]               optable_src_req_ready,
+    input logic          [ NUM_SRCS-1:0]               src_optable_next_valid,
+    input logic          [ NUM_SRCS-1:0][  TIME_W-1:0] src_optable_next_time,
+    input logic          [   TIME_W-1:0]               optable_ingress_time,
     input logic                                        optable_tweak_grant_valid,
     input smie_ctx_t                                   optable_tweak_grant,
     input logic                                        optable_refuse_valid,
@@ -60,7 +67,7 @@ module smie_optable_chk
   logic [NUM_OPS-1:0] waking;
   logic [NUM_OPS-1:0] state_bad;
   logic [LIST_COUNT_W-1:0] list_length_q[NUM_LISTS];
-  logic [LIST_INDEX_W-1:0] append_index[2];
+  logic [LIST_INDEX_W-1:0] append_index[3];
   logic [LIST_INDEX_W-1:0] pick_index;
   logic [LIST_COUNT_W-1:0] list_total;
   logic [LIST_COUNT_W-1:0] queued_total;
@@ -102,30 +109,30 @@ module smie_optable_chk
     wake_valid_w2_q |-> wake_list_w2_q == entry_list_q[wake_op_w2_q]);
 
   // list lengths follow the appends and the pops, and sum to the queued entries
-  assign append_index[0] = list_index(optable_arb_append_list[0]);
-  assign append_index[1] = list_index(optable_arb_append_list[1]);
+  for (genvar k = 0; k < 3; k++) begin : g_append_index
+    assign append_index[k] = list_index(optable_arb_append_list[k]);
+  end
   assign pick_index = list_index(arb_optable_pick_list);
 
-  // three updates per cycle, applied in turn to one copy of the touched lengths
+  // four updates per cycle, applied in turn to one copy of the touched lengths
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_length_q <= '{default: '0};
       list_total    <= '0;
     end else begin
-      logic [LIST_COUNT_W-1:0] length[3];
-      logic [LIST_INDEX_W-1:0] index [3];
-      logic                    up    [3];
-      logic                    down  [3];
-      index[0] = append_index[0];
-      index[1] = append_index[1];
-      index[2] = pick_index;
-      up[0] = optable_arb_append_valid[0];
-      up[1] = optable_arb_append_valid[1];
-      up[2] = 1'b0;
-      down[0] = 1'b0;
-      down[1] = 1'b0;
-      down[2] = pick_valid_g0;
+      logic [LIST_COUNT_W-1:0] length[4];
+      logic [LIST_INDEX_W-1:0] index [4];
+      logic                    up    [4];
+      logic                    down  [4];
       for (int e = 0; e < 3; e++) begin
+        index[e] = append_index[e];
+        up[e]    = optable_arb_append_valid[e];
+        down[e]  = 1'b0;
+      end
+      index[3] = pick_index;
+      up[3]    = 1'b0;
+      down[3]  = pick_valid_g0;
+      for (int e = 0; e < 4; e++) begin
         length[e] = list_length_q[index[e]];
         for (int f = 0; f < e; f++) begin
           if (index[f] == index[e]) begin
@@ -134,13 +141,13 @@ module smie_optable_chk
         end
         length[e] = length[e] + LIST_COUNT_W'(up[e]) - LIST_COUNT_W'(down[e]);
       end
-      for (int e = 0; e < 3; e++) begin
+      for (int e = 0; e < 4; e++) begin
         if (up[e] || down[e]) begin
           list_length_q[index[e]] <= length[e];
         end
       end
-      list_total <= list_total + LIST_COUNT_W'(up[0]) + LIST_COUNT_W'(up[1]) -
-          LIST_COUNT_W'(down[2]);
+      list_total <= list_total + LIST_COUNT_W'(up[0]) + LIST_COUNT_W'(up[1]) +
+          LIST_COUNT_W'(up[2]) - LIST_COUNT_W'(down[3]);
     end
   end
 
@@ -164,17 +171,23 @@ module smie_optable_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_g0 && grant_valid_g1_q |-> pick_op_g0 != grant_op_g1_q);
 
-  // Each append numbers its entry within the list, lane W ahead of lane M, and a pick must
-  // return the number after the last one picked from that list.
-  logic [LIST_COUNT_W-1:0] list_appended_q[NUM_LISTS];
-  logic [LIST_COUNT_W-1:0] list_picked_q  [NUM_LISTS];
-  logic [LIST_COUNT_W-1:0] entry_serial_q [  NUM_OPS];
-  logic [LIST_COUNT_W-1:0] wake_serial;
-  logic [LIST_COUNT_W-1:0] merge_serial;
+  // Each append numbers its entry within the list, lane W ahead of the merge lanes, and a pick
+  // must return the number after the last one picked from that list.
+  logic [LIST_COUNT_W-1:0]           list_appended_q[NUM_LISTS];
+  logic [LIST_COUNT_W-1:0]           list_picked_q  [NUM_LISTS];
+  logic [LIST_COUNT_W-1:0]           entry_serial_q [  NUM_OPS];
+  logic [LIST_COUNT_W-1:0]           append_serial  [        3];
+  logic [             2:0][OP_W-1:0] append_op;
 
-  assign wake_serial = list_appended_q[append_index[0]] + 1'b1;
-  assign merge_serial = list_appended_q[append_index[1]] + 1'b1 +
-      LIST_COUNT_W'(optable_arb_append_valid[0] && (append_index[0] == append_index[1]));
+  assign append_op = {merge_op_m1_q[1], merge_op_m1_q[0], wake_op_w2_q};
+
+  always_comb begin
+    append_serial[0] = list_appended_q[append_index[0]] + 1'b1;
+    for (int k = 1; k < 3; k++) begin
+      append_serial[k] = list_appended_q[append_index[k]] + 1'b1 +
+          LIST_COUNT_W'(optable_arb_append_valid[0] && (append_index[0] == append_index[k]));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,21 +197,19 @@ module smie_optable_chk
       if (pick_valid_g0) begin
         list_picked_q[pick_index] <= list_picked_q[pick_index] + 1'b1;
       end
-      if (optable_arb_append_valid[0]) begin
-        list_appended_q[append_index[0]] <= wake_serial;
-      end
-      if (optable_arb_append_valid[1]) begin
-        list_appended_q[append_index[1]] <= merge_serial;
+      for (int k = 0; k < 3; k++) begin
+        if (optable_arb_append_valid[k]) begin
+          list_appended_q[append_index[k]] <= append_serial[k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (optable_arb_append_valid[0]) begin
-      entry_serial_q[wake_op_w2_q] <= wake_serial;
-    end
-    if (optable_arb_append_valid[1]) begin
-      entry_serial_q[merge_op_m1_q] <= merge_serial;
+    for (int k = 0; k < 3; k++) begin
+      if (optable_arb_append_valid[k]) begin
+        entry_serial_q[append_op[k]] <= append_serial[k];
+      end
     end
   end
 
@@ -207,20 +218,25 @@ module smie_optable_chk
     pick_valid_g0 |-> entry_serial_q[pick_op_g0] == list_picked_q[pick_index] + 1'b1);
 
   // an appended entry is in no list and not in g1, and the lanes append different entries
-  logic [1:0][OP_W-1:0] append_op;
-
-  assign append_op = {merge_op_m1_q, wake_op_w2_q};
-
-  for (genvar k = 0; k < 2; k++) begin : g_lane
+  for (genvar k = 0; k < 3; k++) begin : g_lane
     a_append_not_queued :
     assert property (@(posedge clk) disable iff (!rst_n)
       optable_arb_append_valid[k] |-> !entry_queued_q[append_op[k]] &&
           !(grant_valid_g1_q && (grant_op_g1_q == append_op[k])));
+
+    for (genvar j = k + 1; j < 3; j++) begin : g_pair
+      a_lanes_differ :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        optable_arb_append_valid[k] && optable_arb_append_valid[j] |->
+            append_op[k] != append_op[j]);
+    end
   end
 
-  a_lanes_differ :
+  // the merge lanes never append to one list
+  a_merge_lists_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-    optable_arb_append_valid == 2'b11 |-> wake_op_w2_q != merge_op_m1_q);
+    optable_arb_append_valid[1] && optable_arb_append_valid[2] |->
+        append_index[1] != append_index[2]);
 
   // w0 takes a pending entry or the same-list successor, and a pending entry stays pending
   // until it is taken, within NUM_OPS round-robin takes
@@ -275,18 +291,90 @@ module smie_optable_chk
   a_wake_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !wake_over);
 
-  // allocation only of free entries
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_q |-> !entry_valid_q[alloc_op_q]);
+  // allocation only of free entries, two distinct ones
+  for (genvar k = 0; k < 2; k++) begin : g_alloc
+    a_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid_q[k] |-> !entry_valid_q[alloc_op_q[k]]);
 
-  a_merge_free :
+    a_merge_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid_m1_q[k] |-> !entry_valid_q[merge_op_m1_q[k]]);
+  end
+
+  a_alloc_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_valid_m1_q |-> !entry_valid_q[merge_op_m1_q]);
+    alloc_valid_q == 2'b11 |-> alloc_op_q[0] != alloc_op_q[1]);
 
-  a_merge_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      src_optable_req_valid & optable_src_req_ready
-  ));
+  // lane 1 runs only beside lane 0, on another entry, source and line
+  a_m0_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid_m0_q[1] |-> merge_valid_m0_q[0] && (merge_op_m0_q[0] != merge_op_m0_q[1]));
+
+  a_m1_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid_m1_q[1] |-> merge_valid_m1_q[0] && (merge_op_m1_q[0] != merge_op_m1_q[1]) &&
+        (merge_src_m1_q[0] != merge_src_m1_q[1]) && (merge_line_m1_q[0] != merge_line_m1_q[1]));
+
+  // at most two arrivals per cycle, in arrival order with the next arrival of each source
+  logic [NUM_SRCS-1:0] take_vec;
+  logic                take_order_bad;
+  logic                take_line_same;
+  logic [  TIME_W-1:0] time_last;
+
+  assign take_vec  = src_optable_req_valid & optable_src_req_ready;
+  assign time_last = optable_ingress_time - 1'b1;
+
+  function automatic logic arrival_before(logic [TIME_W-1:0] a, int a_src, logic [TIME_W-1:0] b,
+                                          int b_src);
+    logic [TIME_W-1:0] diff;
+    diff = a - b;
+    return diff[TIME_W-1] || ((a == b) && (a_src < b_src));
+  endfunction
+
+  always_comb begin
+    take_order_bad = 1'b0;
+    take_line_same = 1'b0;
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      for (int t = 0; t < NUM_SRCS; t++) begin
+        if (take_vec[t] && (s != t)) begin
+          // a waiting head is never older than a taken one
+          take_order_bad |= src_optable_req_valid[s] && !take_vec[s] && arrival_before(
+              src_optable_req[s].arrival, s, src_optable_req[t].arrival, t
+          );
+          // nor is the next arrival of a source older than a taken head of another
+          take_order_bad |= take_vec[s] && src_optable_next_valid[s] && arrival_before(
+              src_optable_next_time[s], s, src_optable_req[t].arrival, t
+          );
+          take_line_same |= take_vec[s] && (src_optable_req[s].line == src_optable_req[t].line);
+        end
+      end
+    end
+  end
+
+  a_merge_two :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(take_vec) <= 2);
+
+  a_merge_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_order_bad);
+
+  a_merge_lines_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_line_same);
+
+  // a maintenance head stamped in the previous cycle merges only on lane 0
+  logic maint_fresh_second;
+
+  always_comb begin
+    maint_fresh_second = 1'b0;
+    for (int t = 0; t < NUM_SRCS; t++) begin
+      maint_fresh_second |= take_vec[SRC_MAINT] && take_vec[t] && (t != SRC_MAINT) &&
+          (src_optable_req[SRC_MAINT].arrival == time_last) && arrival_before(
+          src_optable_req[t].arrival, t, src_optable_req[SRC_MAINT].arrival, SRC_MAINT);
+    end
+  end
+
+  a_merge_maint_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !maint_fresh_second);
 
   // every entry completes once, after its grant
   for (genvar k = 0; k < 4; k++) begin : g_cpl
@@ -312,7 +400,9 @@ module smie_optable_chk
   localparam int unsigned ID_KEY_W = SRC_W + 1 + ID_W;
 
   logic                                        take_valid;
-  smie_req_t                                   take_req;
+  logic          [          1:0]               take_lane;
+  smie_req_t     [          1:0]               take_req;
+  logic          [          1:0][    OP_W-1:0] take_op;
   logic                                        answer_valid;
   smie_ctx_t                                   answer;
   logic          [  NUM_OPS-1:0]               op_live_q;
@@ -333,11 +423,36 @@ module smie_optable_chk
   logic                                        line_older_live;
   logic                                        id_older_open;
 
+  // lane 0 takes the older arrival, on register 0 when it holds an entry
   always_comb begin
-    take_req = '0;
+    int first;
+    int second;
+    first  = -1;
+    second = -1;
     for (int s = 0; s < NUM_SRCS; s++) begin
-      take_req |= (src_optable_req_valid[s] && optable_src_req_ready[s]) ? src_optable_req[s] : '0;
+      if (take_vec[s]) begin
+        if (first < 0) begin
+          first = s;
+        end else if (arrival_before(
+                src_optable_req[s].arrival, s, src_optable_req[first].arrival, first
+            )) begin
+          second = first;
+          first  = s;
+        end else begin
+          second = s;
+        end
+      end
     end
+    take_lane = {second >= 0, first >= 0};
+    take_req  = '0;
+    if (first >= 0) begin
+      take_req[0] = src_optable_req[first];
+    end
+    if (second >= 0) begin
+      take_req[1] = src_optable_req[second];
+    end
+    take_op[0]  = alloc_valid_q[0] ? alloc_op_q[0] : alloc_op_q[1];
+    take_op[1]  = alloc_op_q[1];
     cpl_done_c1 = '0;
     for (int k = 0; k < 4; k++) begin
       if (cpl_valid_c1_q[k]) begin
@@ -360,27 +475,31 @@ module smie_optable_chk
       if (answer_valid) begin
         op_answered_q[answer.op] <= 1'b1;
       end
-      if (take_valid) begin
-        op_live_q[alloc_op_q]     <= 1'b1;
-        op_answered_q[alloc_op_q] <= 1'b0;
-        merge_order_q             <= merge_order_q + 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        if (take_lane[l]) begin
+          op_live_q[take_op[l]]     <= 1'b1;
+          op_answered_q[take_op[l]] <= 1'b0;
+        end
       end
+      merge_order_q <= merge_order_q + ORDER_W'(take_lane[0]) + ORDER_W'(take_lane[1]);
     end
   end
 
   always_ff @(posedge clk) begin
     slot_domain_q <= keystore_optable_slot_domain;
     slot_gen_q    <= keystore_optable_slot_gen;
-    if (take_valid) begin
-      op_order_q[alloc_op_q] <= merge_order_q;
-      op_line_q[alloc_op_q] <= take_req.line;
-      op_key_q[alloc_op_q] <= {take_req.src, take_req.kind == OP_READ, take_req.axi_id};
-      op_keyed_q[alloc_op_q] <= (take_req.src != SRC_W'(SRC_MAINT)) &&
-          (take_req.kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-      op_src_q[alloc_op_q] <= take_req.src;
-      op_trk_q[alloc_op_q] <= take_req.trk;
-      op_slot_q[alloc_op_q] <= take_req.slot;
-      op_kind_q[alloc_op_q] <= take_req.kind;
+    for (int l = 0; l < 2; l++) begin
+      if (take_lane[l]) begin
+        op_order_q[take_op[l]] <= merge_order_q + ORDER_W'(l);
+        op_line_q[take_op[l]] <= take_req[l].line;
+        op_key_q[take_op[l]] <= {take_req[l].src, take_req[l].kind == OP_READ, take_req[l].axi_id};
+        op_keyed_q[take_op[l]] <= (take_req[l].src != SRC_W'(SRC_MAINT)) &&
+            (take_req[l].kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+        op_src_q[take_op[l]] <= take_req[l].src;
+        op_trk_q[take_op[l]] <= take_req[l].trk;
+        op_slot_q[take_op[l]] <= take_req[l].slot;
+        op_kind_q[take_op[l]] <= take_req[l].kind;
+      end
     end
   end
 
@@ -410,7 +529,12 @@ module smie_optable_chk
         op_live_q[answer.op] && !op_answered_q[answer.op] && answer_fields_ok);
 
   a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !op_live_q[alloc_op_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!take_lane[0] || !op_live_q[take_op[0]]) && (!take_lane[1] || !op_live_q[take_op[1]]));
+
+  a_take_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_lane[1] |-> (alloc_valid_q == 2'b11) && (take_op[0] != take_op[1]));
 
   a_line_order :
   assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !line_older_live);
@@ -468,13 +592,13 @@ module smie_optable_chk
     if (!rst_n) begin
       full_freed_q <= '0;
     end else begin
-      full_freed_q <= {full_freed_q[0], !alloc_valid_q && (cpl_valid_c1_q != '0)};
+      full_freed_q <= {full_freed_q[0], (alloc_valid_q == '0) && (cpl_valid_c1_q != '0)};
     end
   end
 
   a_full_merge :
   assert property (@(posedge clk) disable iff (!rst_n)
-    full_freed_q[1] && (src_optable_req_valid != '0) |-> alloc_valid_q && take_valid);
+    full_freed_q[1] && (src_optable_req_valid != '0) |-> (alloc_valid_q != '0) && take_valid);
 
   // at most one ungranted unmarked write-back per slot, of the job recorded for the slot
   logic [NUM_SLOTS-1:0] wback_seen;
@@ -502,9 +626,14 @@ module smie_optable_chk
   smie_op_kind_e wait_pred_kind;
   logic          wait_m1;
 
-  assign wait_kind      = merge_kind_m1_q;
-  assign wait_pred_kind = entry_kind_q[merge_hazard_pred_m1_q];
-  assign wait_m1        = merge_valid_m1_q && merge_hazard_wait_m1;
+  assign wait_kind      = merge_kind_m1_q[0];
+  assign wait_pred_kind = entry_kind_q[merge_hazard_pred_m1_q[0]];
+  assign wait_m1        = merge_valid_m1_q[0] && merge_hazard_wait_m1[0];
+
+  cov_two_merges :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_valid_m1_q == 2'b11);
+  cov_three_appends :
+  cover property (@(posedge clk) disable iff (!rst_n) optable_arb_append_valid == 3'b111);
 
   cov_read_behind_write :
   cover property (@(posedge clk) disable iff (!rst_n)

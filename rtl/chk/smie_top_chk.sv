@@ -55,11 +55,11 @@ module smie_top_chk
   input logic [NUM_OPS-1:0]                   optable_entry_refuse,
   input logic [SLOT_W-1:0]                    optable_entry_slot [NUM_OPS],
   input logic [SRC_W-1:0]                     optable_entry_src [NUM_OPS],
-  input logic                                 optable_merge_valid_m0,
-  input smie_req_t                            optable_merge_req_m0,
-  input logic                                 optable_merge_valid_m1,
-  input logic [SRC_W-1:0]                     optable_merge_src_m1,
-  input logic [SLOT_W-1:0]                    optable_merge_slot_m1
+  input logic [1:0]                           optable_merge_valid_m0,
+  input smie_req_t [1:0]                      optable_merge_req_m0,
+  input logic [1:0]                           optable_merge_valid_m1,
+  input logic [1:0][SRC_W-1:0]                optable_merge_src_m1,
+  input logic [1:0][SLOT_W-1:0]               optable_merge_slot_m1
 );
 
   // A reset pulse between two clock edges is not seen by disable iff, so a property that spans
@@ -228,11 +228,13 @@ module smie_top_chk
   logic release_left;
 
   always_comb begin
-    release_left = maint_optable_slot_pending[keystore_live_slot]
-                || (optable_merge_valid_m0 && optable_merge_req_m0.src == SRC_W'(SRC_MAINT)
-                    && optable_merge_req_m0.slot == keystore_live_slot)
-                || (optable_merge_valid_m1 && optable_merge_src_m1 == SRC_W'(SRC_MAINT)
-                    && optable_merge_slot_m1 == keystore_live_slot);
+    release_left = maint_optable_slot_pending[keystore_live_slot];
+    for (int l = 0; l < 2; l++) begin
+      release_left |= (optable_merge_valid_m0[l] && optable_merge_req_m0[l].src == SRC_W'(SRC_MAINT)
+                       && optable_merge_req_m0[l].slot == keystore_live_slot)
+                   || (optable_merge_valid_m1[l] && optable_merge_src_m1[l] == SRC_W'(SRC_MAINT)
+                       && optable_merge_slot_m1[l] == keystore_live_slot);
+    end
     for (int i = 0; i < NUM_OPS; i++) begin
       release_left |= optable_entry_valid[i] && optable_entry_slot[i] == keystore_live_slot
                    && (!optable_entry_refuse[i] || optable_entry_src[i] == SRC_W'(SRC_MAINT));

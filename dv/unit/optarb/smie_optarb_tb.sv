@@ -5,8 +5,8 @@ module smie_optarb_tb;
   import "DPI-C" function void smie_optarb_exit(input int code);
 
   localparam int unsigned NUM_CPL_PORTS = 3;
-  localparam int unsigned AR_DEPTH = 16;
-  localparam int unsigned WTAG_DEPTH = 16;
+  localparam int unsigned AR_DEPTH = 32;
+  localparam int unsigned WTAG_DEPTH = 32;
   localparam int unsigned METER_SLACK = 3;
   localparam int unsigned METER_WINDOW = 64;
   localparam int unsigned MERGE_TO_GRANT_MAX = 8;
@@ -71,8 +71,10 @@ module smie_optarb_tb;
   logic [NUM_DOMAINS-1:0] job_stale;
   logic [NUM_SLOTS-1:0] optable_arb_wback_stale;
   logic [NUM_SLOTS-1:0] maint_pending;
-  logic [1:0] optable_arb_append_valid;
-  smie_list_t [1:0] optable_arb_append_list;
+  logic [2:0] optable_arb_append_valid;
+  smie_list_t [2:0] optable_arb_append_list;
+  logic [NUM_SRCS-1:0] src_optable_next_valid;
+  logic [NUM_SRCS-1:0][TIME_W-1:0] src_optable_next_time;
   logic arb_optable_pick_valid;
   smie_list_t arb_optable_pick_list;
   logic [SLOT_W-1:0] arb_optable_pick_slot;
@@ -100,6 +102,8 @@ module smie_optarb_tb;
       .src_optable_req_valid        (src_optable_req_valid),
       .src_optable_req              (src_optable_req),
       .optable_src_req_ready        (optable_src_req_ready),
+      .src_optable_next_valid       (src_optable_next_valid),
+      .src_optable_next_time        (src_optable_next_time),
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
@@ -308,9 +312,12 @@ module smie_optarb_tb;
     end
   endtask
 
-  // present the head of every source
+  // present the head of every source, and for a port the arrival time behind it
   task automatic drive_arrivals();
     for (int s = 0; s < NUM_SRCS; s++) begin
+      src_optable_next_valid[s] <= (s != SRC_MAINT) && (pending[s].size() > 1);
+      src_optable_next_time[s] <= (s != SRC_MAINT && pending[s].size() > 1) ?
+          TIME_W'(reqs[pending[s][1]].arrival) : '0;
       if (s == SRC_MAINT) maint_pending <= '0;
       if (pending[s].size() > 0) begin
         req_t r;
@@ -333,48 +340,101 @@ module smie_optarb_tb;
     end
   endtask
 
-  // merge order: oldest arrival, ties to the lower source
+  // Merge order: lane 0 takes the oldest head, ties to the lower source. Lane 1 takes the
+  // next oldest head when it is older than the next arrival of lane 0's source, names another
+  // line and is not a maintenance head stamped in the previous cycle, and both held entries are
+  // needed for it.
+  function automatic bit head_before(int a, int b);
+    int ta;
+    int tb;
+    ta = reqs[pending[a][0]].arrival;
+    tb = reqs[pending[b][0]].arrival;
+    return time_older(ta, tb) || (ta == tb && a < b);
+  endfunction
+
+  int merge_two_count;
+  int merge_lane1_idle_line;
+  int merge_lane1_idle_next;
+  int merge_lane1_idle_fresh;
+
   task automatic sample_merge();
-    int taken;
-    int winner;
-    taken  = 0;
-    winner = -1;
+    int first;
+    int second;
+    bit second_ok;
+    int lanes[$];
+    first  = -1;
+    second = -1;
     for (int s = 0; s < NUM_SRCS; s++) begin
       if (src_optable_req_valid[s]) begin
-        if (winner < 0 || time_older(
-                reqs[pending[s][0]].arrival, reqs[pending[winner][0]].arrival
-            )) begin
-          winner = s;
+        if (first < 0 || head_before(s, first)) begin
+          second = first;
+          first  = s;
+        end else if (second < 0 || head_before(s, second)) begin
+          second = s;
         end
       end
+    end
+    second_ok = second >= 0;
+    if (second_ok && reqs[pending[second][0]].line == reqs[pending[first][0]].line) begin
+      second_ok = 1'b0;
+      merge_lane1_idle_line++;
+    end
+    if (second_ok && pending[first].size() > 1 && first != SRC_MAINT) begin
+      int tn;
+      int ts;
+      tn = reqs[pending[first][1]].arrival;
+      ts = reqs[pending[second][0]].arrival;
+      if (time_older(tn, ts) || (tn == ts && first < second)) begin
+        second_ok = 1'b0;
+        merge_lane1_idle_next++;
+      end
+    end
+    if (second_ok && second == SRC_MAINT &&
+        TIME_W'(reqs[pending[second][0]].arrival) == optable_ingress_time - 1'b1) begin
+      second_ok = 1'b0;
+      merge_lane1_idle_fresh++;
     end
     for (int s = 0; s < NUM_SRCS; s++) begin
       if (src_optable_req_valid[s] && optable_src_req_ready[s]) begin
-        int id;
-        taken++;
-        if (s != winner) begin
-          fail($sformatf("merge took source %0d, oldest arrival is at source %0d", s, winner));
-        end
-        id = pending[s].pop_front();
-        reqs[id].merged = 1'b1;
-        reqs[id].seq = merge_seq++;
-        reqs[id].t_merge = cycle;
-        reqs[id].closing_first = slot_closing[reqs[id].slot];
-        reqs[id].closing_second = slot_closing[reqs[id].slot];
-        reqs[id].ready_at_merge = ready_now(id);
-        merged_now.push_back(id);
-        line_live[reqs[id].line].push_back(id);
-        live_count++;
-        if (live_count > NUM_OPS) begin
-          fail($sformatf("%0d live operations, more than the table holds", live_count));
-        end
-        if (live_count > max_live) begin
-          max_live = live_count;
+        if (s != first && !(s == second && second_ok)) begin
+          fail($sformatf("merge took source %0d, lanes allow sources %0d and %0d", s, first,
+                         second_ok ? second : -1));
         end
       end
     end
-    if (taken > 1) begin
-      fail("more than one merge in a cycle");
+    if (second_ok && src_optable_req_valid[second] && optable_src_req_ready[second] &&
+        !optable_src_req_ready[first]) begin
+      fail($sformatf("lane 1 took source %0d without lane 0", second));
+    end
+    if (second_ok && optable_src_req_ready[first] && !optable_src_req_ready[second] &&
+        u_optable.alloc_valid_q == 2'b11) begin
+      fail($sformatf("lane 1 idled on source %0d with two entries held", second));
+    end
+    if (first >= 0 && optable_src_req_ready[first]) lanes.push_back(first);
+    if (second >= 0 && optable_src_req_ready[second] && src_optable_req_valid[second]) begin
+      lanes.push_back(second);
+    end
+    if (lanes.size() == 2) merge_two_count++;
+    foreach (lanes[k]) begin
+      int id;
+      int s;
+      s  = lanes[k];
+      id = pending[s].pop_front();
+      reqs[id].merged = 1'b1;
+      reqs[id].seq = merge_seq++;
+      reqs[id].t_merge = cycle;
+      reqs[id].closing_first = slot_closing[reqs[id].slot];
+      reqs[id].closing_second = slot_closing[reqs[id].slot];
+      reqs[id].ready_at_merge = ready_now(id);
+      merged_now.push_back(id);
+      line_live[reqs[id].line].push_back(id);
+      live_count++;
+      if (live_count > NUM_OPS) begin
+        fail($sformatf("%0d live operations, more than the table holds", live_count));
+      end
+      if (live_count > max_live) begin
+        max_live = live_count;
+      end
     end
   endtask
 
@@ -908,6 +968,10 @@ module smie_optarb_tb;
     live_ambiguous_hist.delete();
     merged_last.delete();
     merge_seq = 0;
+    merge_two_count = 0;
+    merge_lane1_idle_line = 0;
+    merge_lane1_idle_next = 0;
+    merge_lane1_idle_fresh = 0;
     live_count = 0;
     max_live = 0;
     completions_on = 1'b1;
@@ -920,6 +984,8 @@ module smie_optarb_tb;
     stat_on = 1'b0;
     src_optable_req_valid = '0;
     src_optable_req = '0;
+    src_optable_next_valid = '0;
+    src_optable_next_time = '0;
     cpl_valid = '0;
     cpl_op = '0;
     rdone_valid = '0;
@@ -1024,7 +1090,13 @@ module smie_optarb_tb;
         "release_maint_marked",
         "pwrite_alone",
         "groups_alone",
-        "pwrite_vs_read"
+        "pwrite_vs_read",
+        "two_merges",
+        "lane1_line",
+        "lane1_next",
+        "three_appends",
+        "maint_fresh",
+        "alloc_two"
     }
     :
     '{name};

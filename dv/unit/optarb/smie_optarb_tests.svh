@@ -1194,6 +1194,163 @@ task automatic test_groups_alone();
   drain(20000);
 endtask
 
+// two arrivals of different sources and lines merge in one cycle
+task automatic test_two_merges();
+  int first;
+  int second;
+  first  = add_request(0, OP_READ, 1, 64'hA000, 1);
+  second = add_request(1, OP_WRITE, 2, 64'hA001, 1);
+  run_cycles(6);
+  if (!reqs[first].merged || !reqs[second].merged) fail("arrivals not merged");
+  else if (reqs[first].t_merge != reqs[second].t_merge) fail("two ready arrivals merged apart");
+  if (reqs[first].seq > reqs[second].seq) fail("lane 1 took the older arrival");
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 90;
+    cfg[s].backlog = 16;
+    cfg[s].id_pool = -1;
+  end
+  run_cycles(3000);
+  $display("  two_merges: %0d cycles with two merges", merge_two_count);
+  if (merge_two_count < 100) fail("two merges in a cycle too rare under load");
+  drain(20000);
+endtask
+
+// lane 1 idles on a head of lane 0's line, and does not skip to a younger head
+task automatic test_lane1_line();
+  int first;
+  int same;
+  int other;
+  first = add_request(0, OP_WRITE, 1, 64'hB000, 1);
+  same  = add_request(1, OP_READ, 2, 64'hB000, 1);
+  other = add_request(2, OP_READ, 3, 64'hB001, 1);
+  run_cycles(8);
+  if (!reqs[first].merged || !reqs[same].merged || !reqs[other].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[same].t_merge != reqs[first].t_merge + 1) fail("same-line head not merged next");
+    if (reqs[other].t_merge != reqs[same].t_merge) fail("third head not merged beside it");
+  end
+  if (merge_lane1_idle_line == 0) fail("lane 1 never idled on a same-line head");
+  drain(2000);
+  expect_order('{first, same}, "same line over two lanes");
+endtask
+
+// lane 1 idles while lane 0's source shows an arrival as old as the other head
+task automatic test_lane1_next();
+  int head;
+  int behind;
+  int other;
+  head   = add_request(0, OP_READ, 1, 64'hC000, 1);
+  behind = add_request(0, OP_WRITE, 1, 64'hC001, 2);
+  other  = add_request(1, OP_READ, 2, 64'hC002, 1);
+  run_cycles(8);
+  if (!reqs[head].merged || !reqs[behind].merged || !reqs[other].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[other].t_merge == reqs[head].t_merge) fail("lane 1 overtook the next of lane 0");
+    if (reqs[other].t_merge != reqs[behind].t_merge) fail("lane 1 idle after the next merged");
+    if (reqs[other].seq < reqs[behind].seq) fail("tie not given to the lower source");
+  end
+  if (merge_lane1_idle_next == 0) fail("lane 1 never idled on the next arrival");
+  drain(2000);
+endtask
+
+// lane W and both merge lanes append in one cycle, W ahead in a shared list
+task automatic test_three_appends();
+  int three;
+  int shared;
+  three  = 0;
+  shared = 0;
+  cfg[0].enable = 1'b1;
+  cfg[0].rate = 90;
+  cfg[0].backlog = 16;
+  cfg[0].kinds = '{OP_READ};
+  cfg[0].line_pool = 3;
+  cfg[0].id_pool = -1;
+  for (int s = 1; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 70;
+    cfg[s].backlog = 16;
+    cfg[s].id_pool = -1;
+  end
+  cpl_min = 2;
+  cpl_max = 12;
+  for (int i = 0; i < 6000; i++) begin
+    step();
+    if (optable_arb_append_valid == 3'b111) three++;
+    for (int k = 1; k < 3; k++) begin
+      if (optable_arb_append_valid[0] && optable_arb_append_valid[k] &&
+          optable_arb_append_list[0] == optable_arb_append_list[k]) begin
+        shared++;
+      end
+    end
+  end
+  $display("  three_appends: %0d cycles with three appends, %0d with W and a merge lane on one list",
+           three, shared);
+  if (three == 0) fail("three lanes never appended in one cycle");
+  if (shared == 0) fail("lane W and a merge lane never appended to one list");
+  drain(20000);
+endtask
+
+// A maintenance head stamped in the previous cycle is left to lane 0, and lane 1 takes it
+// once it is two cycles old.
+task automatic test_maint_fresh();
+  int port;
+  int maint;
+  int head;
+  int behind;
+  port  = add_request(0, OP_READ, 1, 64'hD000, 1);
+  maint = add_request(SRC_MAINT, OP_SCRUB, 2, 64'hD001, 0);
+  run_cycles(6);
+  if (!reqs[port].merged || !reqs[maint].merged) begin
+    fail("arrivals not merged");
+  end else if (reqs[maint].t_merge != reqs[port].t_merge + 1) begin
+    fail("fresh maintenance head not merged alone in the next cycle");
+  end
+  if (merge_lane1_idle_fresh == 0) fail("lane 1 never idled on a fresh maintenance head");
+  head   = add_request(0, OP_READ, 1, 64'hD010, 2);
+  behind = add_request(0, OP_READ, 1, 64'hD011, 3);
+  maint  = add_request(SRC_MAINT, OP_SCRUB, 2, 64'hD012, 0);
+  run_cycles(6);
+  if (!reqs[head].merged || !reqs[behind].merged || !reqs[maint].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[behind].t_merge != reqs[head].t_merge + 1) fail("port arrivals not merged in turn");
+    if (reqs[maint].t_merge != reqs[behind].t_merge) begin
+      fail("maintenance head two cycles old not taken by lane 1");
+    end
+  end
+  drain(2000);
+endtask
+
+// exactly two free entries take two arrivals in one cycle, and a full table takes none
+task automatic test_alloc_two();
+  int ids[$];
+  int first;
+  int second;
+  int late;
+  completions_on = 1'b0;
+  trk_share = 1'b1;
+  for (int i = 0; i < NUM_OPS - 2; i++) begin
+    ids.push_back(add_request(i % NUM_PORTS, OP_READ, (i % 8) + 1, 64'hE000 + i, i % 16));
+    if (i % 2) step();
+  end
+  run_cycles(300);
+  if (live_count != NUM_OPS - 2) fail($sformatf("%0d operations live, not all but two", live_count));
+  first  = add_request(0, OP_READ, 1, 64'hE800, 20);
+  second = add_request(1, OP_WRITE, 2, 64'hE801, 20);
+  late   = add_request(2, OP_READ, 3, 64'hE802, 20);
+  run_cycles(20);
+  if (!reqs[first].merged || !reqs[second].merged) begin
+    fail("arrivals not merged into the last two entries");
+  end else begin
+    if (reqs[first].t_merge != reqs[second].t_merge) fail("last two entries taken apart");
+  end
+  if (reqs[late].merged) fail("arrival merged into a full table");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1228,6 +1385,12 @@ task automatic run_test(string name);
     "pwrite_alone": test_pwrite_alone();
     "groups_alone": test_groups_alone();
     "pwrite_vs_read": test_pwrite_vs_read();
+    "two_merges": test_two_merges();
+    "lane1_line": test_lane1_line();
+    "lane1_next": test_lane1_next();
+    "three_appends": test_three_appends();
+    "maint_fresh": test_maint_fresh();
+    "alloc_two": test_alloc_two();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
