@@ -97,8 +97,9 @@ module smie_optable_merge
   // lane 0 takes the oldest head, lane 1 the head beaten by exactly one other
   always_comb begin
     for (int i = 0; i < NUM_SRCS; i++) begin
-      first_win[i]  = src_optable_req_valid[i] && (&arrival_beats[i]);
-      second_win[i] = src_optable_req_valid[i] && $onehot(arrival_beaten[i]);
+      first_win[i] = src_optable_req_valid[i] && (&arrival_beats[i]);
+      second_win[i] = src_optable_req_valid[i] && (|arrival_beaten[i]) &&
+          ((arrival_beaten[i] & (arrival_beaten[i] - 1'b1)) == '0);
     end
   end
 

@@ -1,10 +1,10 @@
 // Every pick of a ready list returns the oldest entry appended to that list and not yet picked
 // (smie_optable_chk a_pick_in_list_order). The harness keeps the place of each queued entry in
-// its list, lane W appending ahead of lane M, and a pick must return the entry at place 0. The
-// harness drives the lists the way the op table does: an appended entry is in no list and not in
-// g1, the two lanes append different entries, only a list with an entry is picked, and g1 is the
-// pick of the cycle before. smie_optable_chk checks the first three as a_append_not_queued,
-// a_lanes_differ and a_pick_queued.
+// its list, lane W appending ahead of lanes M0 and M1, and a pick must return the entry at place
+// 0. The harness drives the lists the way the op table does: an appended entry is in no list and
+// not in g1, the three lanes append different entries, M0 and M1 never append to one list, only a
+// list with an entry is picked, and g1 is the pick of the cycle before. smie_optable_chk checks
+// these as a_append_not_queued, a_lanes_differ, a_merge_lists_differ and a_pick_queued.
 module smie_optable_lists_formal #(
     parameter  int unsigned LISTS   = 4,
     parameter  int unsigned ENTRIES = 4,
@@ -16,9 +16,9 @@ module smie_optable_lists_formal #(
     input logic               wake_valid,
     input logic [ENTRY_W-1:0] wake_op,
     input logic [INDEX_W-1:0] wake_index,
-    input logic               merge_valid,
-    input logic [ENTRY_W-1:0] merge_op,
-    input logic [INDEX_W-1:0] merge_index,
+    input logic [1:0]              merge_valid,
+    input logic [1:0][ENTRY_W-1:0] merge_op,
+    input logic [1:0][INDEX_W-1:0] merge_index,
     input logic               pick_valid,
     input logic [INDEX_W-1:0] pick_index
 );
@@ -100,11 +100,13 @@ module smie_optable_lists_formal #(
           entry_list_q[e]  <= wake_index;
           entry_place_q[e] <= ENTRY_W'(length_after_pick[wake_index]);
         end
-        if (merge_valid && (merge_op == ENTRY_W'(e))) begin
-          queued_q[e] <= 1'b1;
-          entry_list_q[e] <= merge_index;
-          entry_place_q[e] <= ENTRY_W'(length_after_pick[merge_index])
-              + ENTRY_W'(wake_valid && (wake_index == merge_index));
+        for (int k = 0; k < 2; k++) begin
+          if (merge_valid[k] && (merge_op[k] == ENTRY_W'(e))) begin
+            queued_q[e] <= 1'b1;
+            entry_list_q[e] <= merge_index[k];
+            entry_place_q[e] <= ENTRY_W'(length_after_pick[merge_index[k]])
+                + ENTRY_W'(wake_valid && (wake_index == merge_index[k]));
+          end
         end
       end
     end
@@ -117,9 +119,14 @@ module smie_optable_lists_formal #(
     if (wake_valid) begin
       assume (!queued_q[wake_op] && !(grant_valid_q && (grant_op_q == wake_op)));
     end
-    if (merge_valid) begin
-      assume (!queued_q[merge_op] && !(grant_valid_q && (grant_op_q == merge_op)));
-      assume (!(wake_valid && (wake_op == merge_op)));
+    for (int k = 0; k < 2; k++) begin
+      if (merge_valid[k]) begin
+        assume (!queued_q[merge_op[k]] && !(grant_valid_q && (grant_op_q == merge_op[k])));
+        assume (!(wake_valid && (wake_op == merge_op[k])));
+      end
+    end
+    if (merge_valid == 2'b11) begin
+      assume ((merge_op[0] != merge_op[1]) && (merge_index[0] != merge_index[1]));
     end
     if (pick_valid) begin
       assume (list_length[pick_index] != '0);

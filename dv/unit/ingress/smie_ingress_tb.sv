@@ -80,6 +80,10 @@ module smie_ingress_tb;
   logic                         ingress_optable_req_valid;
   smie_req_t                    ingress_optable_req;
   logic                         optable_ingress_req_ready;
+  logic                         ingress_optable_next_valid;
+  logic        [    TIME_W-1:0] ingress_optable_next_time;
+  logic                         next_shown_q;
+  logic        [    TIME_W-1:0] next_shown_time_q;
   logic                         ingress_wpath_wbeat_valid;
   logic        [  WR_TRK_W-1:0] ingress_wpath_wbeat_trk;
   logic        [    DATA_W-1:0] ingress_wpath_wbeat_data;
@@ -140,6 +144,8 @@ module smie_ingress_tb;
       .ingress_optable_req_valid(ingress_optable_req_valid),
       .ingress_optable_req      (ingress_optable_req),
       .optable_ingress_req_ready(optable_ingress_req_ready),
+      .ingress_optable_next_valid(ingress_optable_next_valid),
+      .ingress_optable_next_time(ingress_optable_next_time),
       .ingress_wpath_wbeat_valid(ingress_wpath_wbeat_valid),
       .ingress_wpath_wbeat_trk  (ingress_wpath_wbeat_trk),
       .ingress_wpath_wbeat_data (ingress_wpath_wbeat_data),
@@ -203,6 +209,12 @@ module smie_ingress_tb;
       if (ingress_optable_req_valid && optable_ingress_req_ready) begin
         arrivals.push_back(ingress_optable_req);
         arrival_cycles.push_back(cycle);
+        if (next_shown_q && ingress_optable_req.arrival != next_shown_time_q) begin
+          check(1'b0, $sformatf("arrival at %0d handed on, next showed %0d",
+                                ingress_optable_req.arrival, next_shown_time_q));
+        end
+        next_shown_q      <= ingress_optable_next_valid;
+        next_shown_time_q <= ingress_optable_next_time;
       end
       if (ingress_wpath_wbeat_valid && wpath_ingress_wbeat_ready) begin
         wbeats.push_back('{ingress_wpath_wbeat_trk, ingress_wpath_wbeat_data,
@@ -214,6 +226,8 @@ module smie_ingress_tb;
       if (ingress_top_bdone_valid) begin
         bdone_slots.push_back(ingress_top_bdone_slot);
       end
+    end else begin
+      next_shown_q <= 1'b0;
     end
   end
 
