@@ -102,7 +102,6 @@ module smie_arb
   pick_info_t     [    NUM_REQS-1:0]                 req_info_a2;
   logic           [    NUM_REQS-1:0]                 req_eligible_a2;
   logic           [    NUM_REQS-1:0]                 req_backlog_a2;
-  logic           [    NUM_REQS-1:0]                 req_late_a2;
   logic           [    NUM_REQS-1:0]                 req_positive_a2;
   logic           [    NUM_REQS-1:0]                 req_ready_a2;
   logic           [    NUM_REQS-1:0]                 req_first_a2;
@@ -294,7 +293,6 @@ module smie_arb
       req_info_a2[s].valid = normal_ok || refuse_ok;
       req_info_a2[s].refuse = refuse_ok;
       req_eligible_a2[s] = normal_ok || refuse_ok;
-      req_late_a2[s] = cand.valid && cand.late;
 
       // A late candidate without cap or credit room is no candidate, because nothing is owed
       // to a source while it has no room. One held only by the meter or the tweak block is.

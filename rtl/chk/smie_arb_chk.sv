@@ -29,7 +29,10 @@ module smie_arb_chk
     input logic        [NUM_PORTS-1:0][  SLOT_W-1:0] ingress_arb_bdone_slot,
     input logic        [ NUM_SRCS-1:0]               req_eligible_a2,
     input logic        [ NUM_SRCS-1:0]               req_backlog_a2,
-    input logic        [ NUM_SRCS-1:0]               req_late_a2,
+    // only the validity and tier of the source candidates are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smie_arb_cand_t [NUM_SRCS-1:0]             source_cand_a2_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [ NUM_SRCS-1:0]               req_positive_a2,
     input logic        [ NUM_SRCS-1:0]               req_ready_a2,
     input logic        [ NUM_SRCS-1:0]               req_first_a2,
@@ -194,7 +197,8 @@ module smie_arb_chk
   for (genvar i = 0; i < NUM_SRCS; i++) begin : g_late
     a_late_no_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_late_a2[i] && !req_backlog_a2[i] |-> !req_eligible_a2[i]);
+      source_cand_a2_q[i].valid && source_cand_a2_q[i].late && !req_backlog_a2[i] |->
+          !req_eligible_a2[i]);
   end
 
   // a stale write-back is never picked as normal

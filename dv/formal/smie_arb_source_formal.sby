@@ -1,0 +1,18 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang smie_pkg.sv smie_list_pkg.sv smie_arb_source.sv smie_arb_source_formal.sv --top smie_arb_source_formal
+prep -top smie_arb_source_formal
+memory_map
+opt_clean
+
+[files]
+rtl/smie_pkg.sv
+rtl/smie_list_pkg.sv
+rtl/smie_arb_source.sv
+dv/formal/smie_arb_source_formal.sv
