@@ -11,6 +11,8 @@ module smie_optable_formal
     input logic                                     rst_n,
     input logic       [ NUM_SRCS-1:0]               src_valid,
     input smie_req_t  [ NUM_SRCS-1:0]               src_req,
+    input logic       [ NUM_SRCS-1:0]               src_next_valid,
+    input logic       [ NUM_SRCS-1:0][  TIME_W-1:0] src_next_time,
     input logic       [NUM_SLOTS-1:0]               slot_closing,
     input logic       [NUM_SLOTS-1:0][DOMAIN_W-1:0] slot_domain,
     input logic       [NUM_SLOTS-1:0][   GEN_W-1:0] slot_gen,
@@ -36,8 +38,8 @@ module smie_optable_formal
   smie_ctx_t                  grant;
   logic                       refuse_valid;
   smie_ctx_t                  refuse;
-  logic       [          1:0] append_valid;
-  smie_list_t [          1:0] append_list;
+  logic       [          2:0] append_valid;
+  smie_list_t [          2:0] append_list;
   logic       [NUM_DOMAINS-1:0] job_stale;
   logic       [NUM_SLOTS-1:0] maint_pending;
   logic                       slot_live;
@@ -55,6 +57,8 @@ module smie_optable_formal
       .src_optable_req_valid        (src_valid),
       .src_optable_req              (src_req),
       .optable_src_req_ready        (src_ready),
+      .src_optable_next_valid       (src_next_valid),
+      .src_optable_next_time        (src_next_time),
       .keystore_optable_slot_closing(slot_closing),
       .keystore_optable_slot_domain (slot_domain),
       .keystore_optable_slot_gen    (slot_gen),
@@ -84,25 +88,26 @@ module smie_optable_formal
     reset_q <= 1'b0;
   end
 
-  // arrival taken in this cycle, into the entry held for it
-  logic                     take_valid;
-  smie_req_t                take_req;
-  logic      [    OP_W-1:0] take_op;
-  logic      [ID_KEY_W-1:0] take_key;
-  logic                     take_keyed;
+  // Arrivals taken in this cycle on lanes 0 and 1, into the entries held for them. Lane 0 takes
+  // the older arrival and merges ahead of lane 1.
+  logic      [          1:0]               take_valid;
+  smie_req_t [          1:0]               take_req;
+  logic      [          1:0][    OP_W-1:0] take_op;
+  logic      [          1:0][ID_KEY_W-1:0] take_key;
+  logic      [          1:0]               take_keyed;
+
+  assign take_valid = {u_dut.u_merge.second_take, u_dut.u_merge.first_take};
+  assign take_req   = {u_dut.u_merge.second_req, u_dut.u_merge.first_req};
+  assign take_op[0] = u_dut.alloc_valid_q[0] ? u_dut.alloc_op_q[0] : u_dut.alloc_op_q[1];
+  assign take_op[1] = u_dut.alloc_op_q[1];
 
   always_comb begin
-    take_req = '0;
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      take_req |= (src_valid[s] && src_ready[s]) ? src_req[s] : '0;
+    for (int l = 0; l < 2; l++) begin
+      take_keyed[l] = (take_req[l].src != SRC_W'(SRC_MAINT)) &&
+          (take_req[l].kind inside {OP_READ, OP_WRITE, OP_PWRITE});
+      take_key[l] = {take_req[l].src, take_req[l].kind == OP_READ, take_req[l].axi_id};
     end
   end
-
-  assign take_valid = |(src_valid & src_ready);
-  assign take_op = u_dut.alloc_op_q;
-  assign take_keyed = (take_req.src != SRC_W'(SRC_MAINT)) &&
-      (take_req.kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-  assign take_key = {take_req.src, take_req.kind == OP_READ, take_req.axi_id};
 
   // grant or refusal at the outputs
   logic      answer_valid;
@@ -115,14 +120,16 @@ module smie_optable_formal
   logic            pick_valid_g0;
   logic [OP_W-1:0] pick_op_g0;
   logic [OP_W-1:0] wake_op_w2;
-  logic [OP_W-1:0] merge_op_m1;
-  logic [OP_W-1:0] merge_op_m0;
+  logic [1:0][OP_W-1:0] merge_op_m1;
+  logic [1:0][OP_W-1:0] merge_op_m0;
+  logic [2:0][OP_W-1:0] append_op;
 
   assign pick_valid_g0 = pick_valid;
   assign pick_op_g0    = u_dut.pick_op_g0;
   assign wake_op_w2    = u_dut.wake_op_w2_q;
   assign merge_op_m1   = u_dut.merge_op_m1_q;
   assign merge_op_m0   = u_dut.merge_op_m0_q;
+  assign append_op     = {merge_op_m1[1], merge_op_m1[0], wake_op_w2};
 
   // record of every operation by entry, live from its take to its completion (a refusal completes
   // at its output)
@@ -162,13 +169,15 @@ module smie_optable_formal
             granted_q[i] <= 1'b0;
           end
         end
-        if (take_valid && (take_op == OP_W'(i))) begin
-          live_q[i]     <= 1'b1;
-          answered_q[i] <= 1'b0;
-          granted_q[i]  <= 1'b0;
-          for (int k = 0; k < NUM_OPS; k++) begin
-            older_q[k][i] <= live_q[k];
-            older_q[i][k] <= 1'b0;
+        for (int l = 0; l < 2; l++) begin
+          if (take_valid[l] && (take_op[l] == OP_W'(i))) begin
+            live_q[i]     <= 1'b1;
+            answered_q[i] <= 1'b0;
+            granted_q[i]  <= 1'b0;
+            for (int k = 0; k < NUM_OPS; k++) begin
+              older_q[k][i] <= live_q[k] || ((l == 1) && (take_op[0] == OP_W'(k)));
+              older_q[i][k] <= (l == 0) && take_valid[1] && (take_op[1] == OP_W'(k));
+            end
           end
         end
       end
@@ -180,22 +189,24 @@ module smie_optable_formal
     domain_q <= slot_domain;
     gen_q    <= slot_gen;
     for (int i = 0; i < NUM_OPS; i++) begin
-      if (take_valid && (take_op == OP_W'(i))) begin
-        line_q[i]  <= take_req.line;
-        key_q[i]   <= take_key;
-        keyed_q[i] <= take_keyed;
-        src_q[i]   <= take_req.src;
-        trk_q[i]   <= take_req.trk;
-        slot_q[i]  <= take_req.slot;
-        kind_q[i]  <= take_req.kind;
-      end
-      if (u_dut.merge_valid_m0_q && (merge_op_m0 == OP_W'(i))) begin
-        list_q[i] <= slot_closing[slot_q[i]] ? REFUSE_LIST_ID : '{
-            refuse: 1'b0,
-            class_index: op_class(kind_q[i]),
-            src: src_q[i],
-            slot: slot_q[i]
-        };
+      for (int l = 0; l < 2; l++) begin
+        if (take_valid[l] && (take_op[l] == OP_W'(i))) begin
+          line_q[i]  <= take_req[l].line;
+          key_q[i]   <= take_key[l];
+          keyed_q[i] <= take_keyed[l];
+          src_q[i]   <= take_req[l].src;
+          trk_q[i]   <= take_req[l].trk;
+          slot_q[i]  <= take_req[l].slot;
+          kind_q[i]  <= take_req[l].kind;
+        end
+        if (u_dut.merge_valid_m0_q[l] && (merge_op_m0[l] == OP_W'(i))) begin
+          list_q[i] <= slot_closing[slot_q[i]] ? refuse_list(src_q[i]) : '{
+              refuse: 1'b0,
+              class_index: op_class(kind_q[i]),
+              src: src_q[i],
+              slot: slot_q[i]
+          };
+        end
       end
     end
   end
@@ -235,7 +246,8 @@ module smie_optable_formal
       for (int l = 0; l < NUM_LISTS; l++) begin
         list_count_q[l] <= list_count_q[l] +
             PLACE_W'(append_valid[0] && (list_index(append_list[0]) == LIST_INDEX_W'(l))) +
-            PLACE_W'(append_valid[1] && (list_index(append_list[1]) == LIST_INDEX_W'(l))) -
+            PLACE_W'(append_valid[1] && (list_index(append_list[1]) == LIST_INDEX_W'(l))) +
+            PLACE_W'(append_valid[2] && (list_index(append_list[2]) == LIST_INDEX_W'(l))) -
             PLACE_W'(pick_valid && (pick_index == LIST_INDEX_W'(l)));
       end
       for (int i = 0; i < NUM_OPS; i++) begin
@@ -248,15 +260,13 @@ module smie_optable_formal
           queued_q[i] <= 1'b1;
           place_q[i]  <= length_after_pick[list_index(append_list[0])];
         end
-        if (append_valid[1] && (merge_op_m1 == OP_W'(i))) begin
-          queued_q[i] <= 1'b1;
-          place_q[i] <= length_after_pick[list_index(
-              append_list[1]
-          )] + PLACE_W'(append_valid[0] && (list_index(
-              append_list[0]
-          ) == list_index(
-              append_list[1]
-          )));
+        for (int k = 1; k < 3; k++) begin
+          if (append_valid[k] && (append_op[k] == OP_W'(i))) begin
+            queued_q[i] <= 1'b1;
+            place_q[i] <= length_after_pick[list_index(append_list[k])] +
+                PLACE_W'(append_valid[0] && (list_index(append_list[0]) ==
+                                             list_index(append_list[k])));
+          end
         end
       end
     end
@@ -272,11 +282,14 @@ module smie_optable_formal
   smie_list_t              follow_list_q;
   logic       [WAIT_W-1:0] follow_wait_q;
   logic                    follow_append_w;
-  logic                    follow_append_m;
+  logic       [       1:0] follow_append_m;
   logic                    follow_answer;
 
   assign follow_append_w = append_valid[0] && (wake_op_w2 == follow_op_q);
-  assign follow_append_m = append_valid[1] && (merge_op_m1 == follow_op_q);
+  assign follow_append_m = {
+    append_valid[2] && (merge_op_m1[1] == follow_op_q),
+    append_valid[1] && (merge_op_m1[0] == follow_op_q)
+  };
   assign follow_answer   = follow_q && answer_valid && (answer.op == follow_op_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,13 +300,14 @@ module smie_optable_formal
       follow_list_q   <= '0;
       follow_wait_q   <= '0;
     end else begin
-      if (take_valid && follow && !follow_q) begin
+      if (take_valid[0] && follow && !follow_q) begin
         follow_q    <= 1'b1;
-        follow_op_q <= take_op;
+        follow_op_q <= take_op[0];
       end
-      if (follow_q && !follow_queued_q && (follow_append_w || follow_append_m)) begin
+      if (follow_q && !follow_queued_q && (follow_append_w || (|follow_append_m))) begin
         follow_queued_q <= 1'b1;
-        follow_list_q   <= follow_append_w ? append_list[0] : append_list[1];
+        follow_list_q   <= follow_append_w ? append_list[0] :
+            follow_append_m[0] ? append_list[1] : append_list[2];
         follow_wait_q   <= '0;
       end else if (follow_queued_q && (follow_wait_q != '1)) begin
         follow_wait_q <= follow_wait_q + 1'b1;
@@ -312,7 +326,7 @@ module smie_optable_formal
     if (!rst_n) begin
       full_freed_q <= '0;
     end else begin
-      full_freed_q <= {full_freed_q[0], !u_dut.alloc_valid_q && (u_dut.cpl_valid_c1_q != '0)};
+      full_freed_q <= {full_freed_q[0], (u_dut.alloc_valid_q == '0) && (u_dut.cpl_valid_c1_q != '0)};
     end
   end
 
@@ -340,7 +354,7 @@ module smie_optable_formal
     if (pick_valid) begin
       assume (list_count_q[pick_index] != '0);
       if (pick_list.refuse) begin
-        assume (pick_list == REFUSE_LIST_ID);
+        assume ((pick_list.src < SRC_W'(NUM_SRCS)) && (pick_list == refuse_list(pick_list.src)));
         assume (pick_refuse);
       end else begin
         assume (pick_list.src < SRC_W'(NUM_SRCS));
@@ -370,8 +384,15 @@ module smie_optable_formal
   // properties
   always_comb begin
     if (rst_n && !reset_q) begin
-      if (take_valid) begin
-        assert (!live_q[take_op]);
+      for (int l = 0; l < 2; l++) begin
+        if (take_valid[l]) begin
+          assert (!live_q[take_op[l]]);
+        end
+      end
+      if (take_valid[1]) begin
+        assert (take_valid[0] && (take_op[0] != take_op[1]));
+        assert (take_req[0].line != take_req[1].line);
+        assert (take_req[0].src != take_req[1].src);
       end
 
       // (c) an operation is answered once, with its own fields
@@ -402,7 +423,7 @@ module smie_optable_formal
 
       // a full table takes a waiting arrival two cycles after an entry frees in c1
       if (full_freed_q[1]) begin
-        assert (u_dut.alloc_valid_q && ((src_valid == '0) || take_valid));
+        assert ((u_dut.alloc_valid_q != '0) && ((src_valid == '0) || take_valid[0]));
       end
 
       // (d) the followed operation is answered in time
@@ -434,8 +455,14 @@ module smie_optable_formal
     in_g1 = '0;
     in_out = '0;
     done_c1 = '0;
-    in_m0[merge_op_m0] = u_dut.merge_valid_m0_q;
-    in_m1[merge_op_m1] = u_dut.merge_valid_m1_q;
+    for (int l = 0; l < 2; l++) begin
+      if (u_dut.merge_valid_m0_q[l]) begin
+        in_m0[merge_op_m0[l]] = 1'b1;
+      end
+      if (u_dut.merge_valid_m1_q[l]) begin
+        in_m1[merge_op_m1[l]] = 1'b1;
+      end
+    end
     in_w1[u_dut.wake_op_w1_q] = u_dut.wake_valid_w1_q;
     in_w2[wake_op_w2] = u_dut.wake_valid_w2_q;
     in_g1[u_dut.grant_op_g1_q] = u_dut.grant_valid_g1_q;
@@ -497,7 +524,7 @@ module smie_optable_formal
           assert (key_q[i][ID_KEY_W-1-:SRC_W+1] == {src_q[i], kind_q[i] == OP_READ});
           if (!in_m0[i]) begin
             if (list_q[i].refuse) begin
-              assert (list_q[i] == REFUSE_LIST_ID);
+              assert (list_q[i] == refuse_list(src_q[i]));
             end else begin
               assert (list_q[i].class_index == op_class(kind_q[i]));
               assert (list_q[i].src == src_q[i]);
@@ -520,71 +547,96 @@ module smie_optable_formal
         end
       end
 
-      // merge stages
-      if (u_dut.alloc_valid_q) begin
-        assert (!live_q[take_op] && !valid[take_op]);
-      end
-      if (u_dut.merge_valid_m0_q) begin
-        assert (live_q[merge_op_m0] && !answered_q[merge_op_m0]);
-        assert (u_dut.merge_req_m0_q.line == line_q[merge_op_m0]);
-        assert (u_dut.merge_req_m0_q.src == src_q[merge_op_m0]);
-        assert (u_dut.merge_req_m0_q.trk == trk_q[merge_op_m0]);
-        assert (u_dut.merge_req_m0_q.slot == slot_q[merge_op_m0]);
-        assert (u_dut.merge_req_m0_q.kind == kind_q[merge_op_m0]);
-        assert (u_dut.merge_id_key_m0 == key_q[merge_op_m0]);
-        for (int k = 0; k < NUM_OPS; k++) begin
-          assert (!(live_q[k] && older_q[merge_op_m0][k]));
+      // merge stages, lane 1 only beside lane 0 and on another entry, line and source
+      for (int l = 0; l < 2; l++) begin
+        if (u_dut.alloc_valid_q[l]) begin
+          assert (!live_q[u_dut.alloc_op_q[l]] && !valid[u_dut.alloc_op_q[l]]);
+          assert (!in_m0[u_dut.alloc_op_q[l]] && !in_m1[u_dut.alloc_op_q[l]]);
         end
       end
-      if (u_dut.merge_valid_m1_q) begin
-        assert (live_q[merge_op_m1] && !answered_q[merge_op_m1]);
-        assert (!(u_dut.merge_valid_m0_q && (merge_op_m0 == merge_op_m1)));
-        assert (u_dut.merge_line_m1_q == line_q[merge_op_m1]);
-        assert (u_dut.merge_src_m1_q == src_q[merge_op_m1]);
-        assert (u_dut.merge_trk_m1_q == trk_q[merge_op_m1]);
-        assert (u_dut.merge_slot_m1_q == slot_q[merge_op_m1]);
-        assert (u_dut.merge_kind_m1_q == kind_q[merge_op_m1]);
-        assert (u_dut.merge_id_key_m1_q == key_q[merge_op_m1]);
-        assert (u_dut.merge_id_linked_m1_q == keyed_q[merge_op_m1]);
-        assert (u_dut.merge_list_m1_q == list_q[merge_op_m1]);
-        assert (u_dut.merge_refuse_m1_q == list_q[merge_op_m1].refuse);
-        assert (u_dut.merge_index_m1_q == entry_index[merge_op_m1]);
-        for (int k = 0; k < NUM_OPS; k++) begin
-          if (!in_m0[k]) begin
-            assert (!(live_q[k] && older_q[merge_op_m1][k]));
-          end
-        end
-
-        // the hazard predecessor is the youngest older operation of the line
-        if (u_dut.merge_hazard_pred_valid_m1_q) begin
-          assert (valid[u_dut.merge_hazard_pred_m1_q]);
-          assert (line_q[u_dut.merge_hazard_pred_m1_q] == line_q[merge_op_m1]);
-          assert (older_q[u_dut.merge_hazard_pred_m1_q][merge_op_m1]);
-        end
-        for (int k = 0; k < NUM_OPS; k++) begin
-          if (valid[k] && (line_q[k] == line_q[merge_op_m1]) && older_q[k][merge_op_m1]) begin
-            assert (u_dut.merge_hazard_pred_valid_m1_q);
-            if (u_dut.merge_hazard_pred_m1_q != OP_W'(k)) begin
-              assert (older_q[k][u_dut.merge_hazard_pred_m1_q]);
+      if (u_dut.alloc_valid_q == 2'b11) begin
+        assert (u_dut.alloc_op_q[0] != u_dut.alloc_op_q[1]);
+      end
+      if (u_dut.merge_valid_m0_q[1]) begin
+        assert (u_dut.merge_valid_m0_q[0] && (merge_op_m0[0] != merge_op_m0[1]));
+        assert (line_q[merge_op_m0[0]] != line_q[merge_op_m0[1]]);
+        assert (src_q[merge_op_m0[0]] != src_q[merge_op_m0[1]]);
+        assert (older_q[merge_op_m0[0]][merge_op_m0[1]]);
+      end
+      if (u_dut.merge_valid_m1_q[1]) begin
+        assert (u_dut.merge_valid_m1_q[0] && (merge_op_m1[0] != merge_op_m1[1]));
+        assert (line_q[merge_op_m1[0]] != line_q[merge_op_m1[1]]);
+        assert (src_q[merge_op_m1[0]] != src_q[merge_op_m1[1]]);
+        assert (older_q[merge_op_m1[0]][merge_op_m1[1]]);
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (u_dut.merge_valid_m0_q[l]) begin
+          logic [OP_W-1:0] op;
+          op = merge_op_m0[l];
+          assert (live_q[op] && !answered_q[op] && !in_m1[op]);
+          assert (u_dut.merge_req_m0_q[l].line == line_q[op]);
+          assert (u_dut.merge_req_m0_q[l].src == src_q[op]);
+          assert (u_dut.merge_req_m0_q[l].trk == trk_q[op]);
+          assert (u_dut.merge_req_m0_q[l].slot == slot_q[op]);
+          assert (u_dut.merge_req_m0_q[l].kind == kind_q[op]);
+          assert (u_dut.merge_id_key_m0[l] == key_q[op]);
+          for (int k = 0; k < NUM_OPS; k++) begin
+            if (!in_m0[k]) begin
+              assert (!(live_q[k] && older_q[op][k]));
             end
           end
         end
+        if (u_dut.merge_valid_m1_q[l]) begin
+          logic [OP_W-1:0] op;
+          op = merge_op_m1[l];
+          assert (live_q[op] && !answered_q[op]);
+          assert (u_dut.merge_line_m1_q[l] == line_q[op]);
+          assert (u_dut.merge_src_m1_q[l] == src_q[op]);
+          assert (u_dut.merge_trk_m1_q[l] == trk_q[op]);
+          assert (u_dut.merge_slot_m1_q[l] == slot_q[op]);
+          assert (u_dut.merge_kind_m1_q[l] == kind_q[op]);
+          assert (u_dut.merge_id_key_m1_q[l] == key_q[op]);
+          assert (u_dut.merge_id_linked_m1_q[l] == keyed_q[op]);
+          assert (u_dut.merge_list_m1_q[l] == list_q[op]);
+          assert (u_dut.merge_refuse_m1_q[l] == list_q[op].refuse);
+          assert (u_dut.merge_index_m1_q[l] == entry_index[op]);
+          for (int k = 0; k < NUM_OPS; k++) begin
+            if (!in_m0[k] && !in_m1[k]) begin
+              assert (!(live_q[k] && older_q[op][k]));
+            end
+          end
 
-        // the id predecessor is the youngest older operation of the key, ungranted in m0
-        if (u_dut.merge_id_pred_valid_m1_q) begin
-          assert (keyed_q[merge_op_m1]);
-          assert (valid[u_dut.merge_id_pred_m1_q]);
-          assert (same_key(u_dut.merge_id_pred_m1_q, merge_op_m1));
-          assert (older_q[u_dut.merge_id_pred_m1_q][merge_op_m1]);
-        end
-        for (int k = 0; k < NUM_OPS; k++) begin
-          if (valid[k] && same_key(k, merge_op_m1) && older_q[k][merge_op_m1]) begin
-            if (u_dut.merge_id_pred_valid_m1_q) begin
-              if (u_dut.merge_id_pred_m1_q != OP_W'(k)) begin
-                assert (older_q[k][u_dut.merge_id_pred_m1_q]);
+          // the hazard predecessor is the youngest older operation of the line
+          if (u_dut.merge_hazard_pred_valid_m1_q[l]) begin
+            assert (valid[u_dut.merge_hazard_pred_m1_q[l]]);
+            assert (line_q[u_dut.merge_hazard_pred_m1_q[l]] == line_q[op]);
+            assert (older_q[u_dut.merge_hazard_pred_m1_q[l]][op]);
+          end
+          for (int k = 0; k < NUM_OPS; k++) begin
+            if (valid[k] && (line_q[k] == line_q[op]) && older_q[k][op]) begin
+              assert (u_dut.merge_hazard_pred_valid_m1_q[l]);
+              if (u_dut.merge_hazard_pred_m1_q[l] != OP_W'(k)) begin
+                assert (older_q[k][u_dut.merge_hazard_pred_m1_q[l]]);
               end
-            end else begin
-              assert (u_dut.entry_granted_q[k]);
+            end
+          end
+
+          // the id predecessor is the youngest older operation of the key, ungranted in m0
+          if (u_dut.merge_id_pred_valid_m1_q[l]) begin
+            assert (keyed_q[op]);
+            assert (valid[u_dut.merge_id_pred_m1_q[l]]);
+            assert (same_key(u_dut.merge_id_pred_m1_q[l], op));
+            assert (older_q[u_dut.merge_id_pred_m1_q[l]][op]);
+          end
+          for (int k = 0; k < NUM_OPS; k++) begin
+            if (valid[k] && same_key(k, op) && older_q[k][op]) begin
+              if (u_dut.merge_id_pred_valid_m1_q[l]) begin
+                if (u_dut.merge_id_pred_m1_q[l] != OP_W'(k)) begin
+                  assert (older_q[k][u_dut.merge_id_pred_m1_q[l]]);
+                end
+              end else begin
+                assert (u_dut.entry_granted_q[k]);
+              end
             end
           end
         end
