@@ -4,7 +4,7 @@
 // entry counts as waiting from the cycle after its append, since acceptance is not visible here.
 // That is four cycles earlier than the specification's seven after acceptance for an arrival
 // merged at once, and later for one that waits for the merge or is woken after a predecessor.
-// The late figures count a merged entry (lane M) only from five cycles after its append.
+// The late figures count a merged entry (lanes M0 and M1) only from five cycles after its append.
 /* verilator lint_off UNUSEDSIGNAL */
 module smie_tb_grant_mon
   import smie_pkg::*;
@@ -14,8 +14,8 @@ module smie_tb_grant_mon
     input logic clk,
     input logic rst_n,
 
-    input logic       [1:0] optable_arb_append_valid,
-    input smie_list_t [1:0] optable_arb_append_list,
+    input logic       [2:0] optable_arb_append_valid,
+    input smie_list_t [2:0] optable_arb_append_list,
 
     input logic [NUM_SLOTS-1:0]               optable_arb_wback_stale,
     input logic [NUM_SLOTS-1:0]               keystore_arb_slot_usable,
@@ -141,7 +141,7 @@ module smie_tb_grant_mon
       late[s] = 1'b0;
     end
     if (live)
-      for (int l = 0; l < int'(REFUSE_LIST); l++)
+      for (int l = 0; l < int'(REFUSE_LIST_BASE); l++)
         if (entries[l].size() != 0 && grantable(l)) begin
           now[src_of(l)] = 1'b1;
           if (waits_late(l)) late[src_of(l)] = 1'b1;
@@ -162,11 +162,11 @@ module smie_tb_grant_mon
     end
 
     // received
-    for (int lane = 0; lane < 2; lane++)
+    for (int lane = 0; lane < 3; lane++)
       if (live && optable_arb_append_valid[lane] === 1'b1) begin
         int list = int'(list_index(optable_arb_append_list[lane]));
         appends[lane]++;
-        if (list < int'(REFUSE_LIST)) append_cycle[src_of(list)].push_back(cycle);
+        if (list < int'(REFUSE_LIST_BASE)) append_cycle[src_of(list)].push_back(cycle);
       end
     if (live && arb_optable_pick_valid === 1'b1) begin
       picks++;
@@ -212,8 +212,8 @@ module smie_tb_grant_mon
       end
     end
 
-    // lane W appends ahead of lane M in one list
-    for (int lane = 0; lane < 2; lane++)
+    // lane W appends ahead of a merge lane in one list
+    for (int lane = 0; lane < 3; lane++)
       if (optable_arb_append_valid[lane] === 1'b1)
         entries[list_index(optable_arb_append_list[lane])].push_back(
             lane == int'(LANE_W) ? cycle + 1 : cycle + longint'(MERGE_DELAY));

@@ -21,7 +21,7 @@ package smie_tb_grant_pkg;
   // counted from the last start
   longint picks;
   longint refusals;
-  longint appends       [2];
+  longint appends       [3];
   longint append_cycle  [NUM_SRCS][$];
   int     faults;
   string  first_fault;
@@ -40,7 +40,7 @@ package smie_tb_grant_pkg;
     first_cycle   = -1;
     picks         = 0;
     refusals      = 0;
-    appends       = '{0, 0};
+    appends       = '{0, 0, 0};
     faults        = 0;
     first_fault   = "";
     unready_picks = 0;

@@ -649,9 +649,9 @@ function automatic bit smie_grant_check(smie_env env, string name, longint from,
                         from, to));
     return 1'b0;
   end
-  $display("%s: grant monitor saw %0d picks, %0d of them refusals, and %0d appends on lane W and %0d on lane M",
+  $display("%s: grant monitor saw %0d picks, %0d of them refusals, and %0d appends on lane W and %0d on the merge lanes",
            name, smie_tb_grant_pkg::picks, smie_tb_grant_pkg::refusals,
-           smie_tb_grant_pkg::appends[0], smie_tb_grant_pkg::appends[1]);
+           smie_tb_grant_pkg::appends[0], smie_tb_grant_pkg::appends[1] + smie_tb_grant_pkg::appends[2]);
   if (smie_tb_grant_pkg::faults != 0) begin
     env.error($sformatf("grant monitor fault, %0d times, first at %s", smie_tb_grant_pkg::faults,
                         smie_tb_grant_pkg::first_fault));

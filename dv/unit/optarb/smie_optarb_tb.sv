@@ -195,6 +195,8 @@ module smie_optarb_tb;
   int wtag_occ;
   int wq_occ;
   int wq_return_due[$];
+  int ar_credit_delay;
+  longint ar_return_due[$];
 
   // statistics
   longint src_cost[NUM_SRCS];
@@ -679,6 +681,7 @@ module smie_optarb_tb;
     if (op_is_read_type(r.kind)) begin
       ar_occ++;
       if (ar_occ > AR_DEPTH) fail("address FIFO credit exceeded");
+      ar_return_due.push_back(cycle + ar_credit_delay);
     end
     if (needs_wtag(r.kind)) begin
       wtag_occ++;
@@ -786,7 +789,14 @@ module smie_optarb_tb;
     int wq_back;
     ar_credit   <= 1'b0;
     wtag_credit <= 1'b0;
-    if (ar_occ > 0 && $urandom_range(credit_rate - 1) == 0) begin
+    if (ar_credit_delay > 0) begin
+      if (ar_return_due.size() > 0 && ar_return_due[0] <= cycle) begin
+        void'(ar_return_due.pop_front());
+        ar_occ--;
+        ar_credit <= 1'b1;
+      end
+    end else if (ar_occ > 0 && $urandom_range(credit_rate - 1) == 0) begin
+      void'(ar_return_due.pop_front());
       ar_occ--;
       ar_credit <= 1'b1;
     end
@@ -995,6 +1005,8 @@ module smie_optarb_tb;
     wq_credit = '0;
     wtag_credit = 1'b0;
     ar_credit = 1'b0;
+    ar_credit_delay = 0;
+    ar_return_due.delete();
     query_slot = '0;
     tweak_block = 1'b0;
     slot_closing = '0;
@@ -1091,6 +1103,10 @@ module smie_optarb_tb;
         "pwrite_alone",
         "groups_alone",
         "pwrite_vs_read",
+        "refuse_share",
+        "cap_room_pick",
+        "late_meter",
+        "credit_alone",
         "two_merges",
         "lane1_line",
         "lane1_next",

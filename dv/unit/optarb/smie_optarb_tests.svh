@@ -1351,6 +1351,150 @@ task automatic test_alloc_two();
   drain(20000);
 endtask
 
+// A port's refusals and its normal work share its grants by slot. Refusals of an unbound slot
+// take the turns of that slot, and refusals on the refusal list take turns with a quantum of one.
+task automatic test_refuse_share();
+  longint refused_before;
+  longint refused;
+  longint normal;
+  real port_ratio;
+  real slot_ratio;
+  saturate_ports('{});
+  cfg[1].slots = '{10, 11};
+  cfg[1].backlog = 32;
+  cfg[1].enable = 1'b1;
+  cfg[2].enable = 1'b1;
+  slot_usable[10] = 1'b0;
+  run_cycles(1000);
+  refused_before = kind_count[1][OP_READ] - src_cost[1];
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  refused = kind_count[1][OP_READ] - src_cost[1] - refused_before;
+  normal = src_cost[1];
+  port_ratio = share(refused + normal, src_cost[2]);
+  slot_ratio = share(refused, normal);
+  $display("  refuse_share: unbound slot, port 1 refused %0d and granted %0d, port 2 granted %0d",
+           refused, normal, src_cost[2]);
+  if (port_ratio < 0.9 || port_ratio > 1.1) fail("port 1 with refusals off its share");
+  if (slot_ratio < 0.85 || slot_ratio > 1.15) fail("refusals and grants of port 1 off equal shares");
+
+  // Entries merged while the slot closes join the refusal list of port 1. The slot and list
+  // deficits reach a0 and a1 a pick late, so the weights are measured with port 1 alone.
+  cfg[2].enable = 1'b0;
+  slot_closing[10] = 1'b1;
+  slot_weight[11] = WEIGHT_W'(3);
+  run_cycles(1000);
+  for (int s = 0; s < NUM_SRCS; s++) src_cost[s] = 0;
+  refused_before = kind_count[1][OP_READ];
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  refused = kind_count[1][OP_READ] - src_cost[1] - refused_before;
+  normal = src_cost[1];
+  slot_ratio = share(normal, refused);
+  $display("  refuse_share: refusal list, port 1 alone refused %0d and granted %0d", refused, normal);
+  if (slot_ratio < 2.5 || slot_ratio > 3.5) fail("slot of weight 3 beside the refusal list off 3:1");
+  slot_closing[10] = 1'b0;
+  slot_usable[10] = 1'b1;
+  drain(20000);
+endtask
+
+// A slot at its cap stays in the candidate registers as a late candidate and is picked in the
+// cycle after the answer that returns its room, not when the room has passed through a0 and a1.
+task automatic test_cap_room_pick();
+  int gaps[$];
+  saturate_ports('{});
+  cfg[0].slots = '{5};
+  cfg[0].enable = 1'b1;
+  slot_max_rd[5] = CAP_W'(1);
+  run_cycles(200);
+  for (int k = 0; k < 10; k++) begin
+    longint done_at;
+    rdone_hold[5] = 1'b1;
+    run_cycles(30);
+    rdone_hold[5] = 1'b0;
+    done_at = -1;
+    for (int i = 0; i < 100; i++) begin
+      step();
+      if (done_at < 0 && rdone_valid[0] && rdone_slot[0] == SLOT_W'(5)) done_at = cycle;
+      if (done_at >= 0 && arb_optable_pick_valid && !arb_optable_pick_refuse &&
+          arb_optable_pick_list.slot == SLOT_W'(5)) begin
+        gaps.push_back(int'(cycle - done_at));
+        break;
+      end
+    end
+  end
+  if (gaps.size() != 10) begin
+    fail("capped slot not picked after its room returned");
+  end else begin
+    int longest;
+    longest = 0;
+    foreach (gaps[i]) if (gaps[i] > longest) longest = gaps[i];
+    $display("  cap_room_pick: answer to pick at most %0d cycles in 10 returns", longest);
+    foreach (gaps[i]) if (gaps[i] != 2) fail("capped slot not picked in the cycle its room returned");
+  end
+  drain(20000);
+endtask
+
+// A late candidate that has room again but fails on the meter or the tweak block still counts
+// as a candidate of its source, and one without cap room counts as none.
+task automatic test_late_meter();
+  int meter_held;
+  int block_held;
+  int no_room;
+  saturate_ports('{1});
+  cfg[0].slots = '{5};
+  cfg[0].enable = 1'b1;
+  cfg[1].enable = 1'b1;
+  slot_max_rd[5] = CAP_W'(1);
+  done_max = 3;
+  meter_held = 0;
+  block_held = 0;
+  no_room = 0;
+  for (int i = 0; i < 6000; i++) begin
+    smie_arb_cand_t cand;
+    bit room;
+    tweak_block = ($urandom_range(9) == 0);
+    step();
+    cand = u_arb.source_cand_a2_q[0];
+    if (!cand.valid || !cand.late) continue;
+    room = u_arb.cap_rd_ok_a2[5] && u_arb.credit_ar_ok_a2;
+    if (!room) begin
+      no_room++;
+      if (u_arb.req_backlog_a2[0]) fail("late candidate without room counted as a candidate");
+    end else if (!u_arb.normal_gate_a2) begin
+      if (tweak_block) block_held++;
+      else meter_held++;
+      if (!u_arb.req_backlog_a2[0]) fail("late candidate held by the meter counted as none");
+      if (u_arb.req_eligible_a2[0]) fail("late candidate eligible while the meter is empty");
+    end
+  end
+  tweak_block = 1'b0;
+  $display("  late_meter: late with room held by the meter %0d, by the tweak block %0d, without room %0d cycles",
+           meter_held, block_held, no_room);
+  if (meter_held < 5) fail("too few late candidates held by the meter");
+  if (no_room < 100) fail("too few late candidates without room");
+  drain(20000);
+endtask
+
+// One port of reads alone is picked in nearly every cycle while each AR credit takes 24 cycles
+// from the grant to its return, which needs more than 16 credits.
+task automatic test_credit_alone();
+  real rate;
+  saturate_ports('{});
+  ar_credit_delay = 24;
+  cfg[0].enable = 1'b1;
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  rate = share(src_cost[0], 4000);
+  $display("  credit_alone: %0d reads in 4000 cycles, rate %0.3f", src_cost[0], rate);
+  if (rate < 0.95) fail("reads alone below 0.95 picks per cycle with 32 AR credits");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1385,6 +1529,10 @@ task automatic run_test(string name);
     "pwrite_alone": test_pwrite_alone();
     "groups_alone": test_groups_alone();
     "pwrite_vs_read": test_pwrite_vs_read();
+    "refuse_share": test_refuse_share();
+    "cap_room_pick": test_cap_room_pick();
+    "late_meter": test_late_meter();
+    "credit_alone": test_credit_alone();
     "two_merges": test_two_merges();
     "lane1_line": test_lane1_line();
     "lane1_next": test_lane1_next();
