@@ -108,6 +108,8 @@ module smie_optable
   logic          [   NUM_LANES-1:0]                   merge_id_linked_m0;
   logic          [   NUM_LANES-1:0][     NUM_OPS-1:0] merge_line_match_m0;
   logic          [   NUM_LANES-1:0][     NUM_OPS-1:0] merge_id_match_m0;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_line_match_op_m0;
+  logic          [   NUM_LANES-1:0][        OP_W-1:0] merge_id_match_op_m0;
   logic          [   NUM_LANES-1:0][   NUM_LANES-1:0] merge_line_forward_m0;
   logic          [   NUM_LANES-1:0][   NUM_LANES-1:0] merge_id_forward_m0;
   logic          [   NUM_LANES-1:0]                   merge_refuse_m0;
@@ -268,6 +270,11 @@ module smie_optable
     end
   end
 
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_match_op
+    assign merge_line_match_op_m0[l] = encode_op(merge_line_match_m0[l]);
+    assign merge_id_match_op_m0[l]   = encode_op(merge_id_match_m0[l]);
+  end
+
   // the refused mark and the list, one cycle after the arrival is accepted
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -308,17 +315,11 @@ module smie_optable
         merge_index_m1_q[l] <= list_index(merge_list_m0[l]);
         merge_hazard_pred_valid_m1_q[l] <= (|merge_line_forward_m0[l]) || (|merge_line_match_m0[l]);
         merge_hazard_pred_m1_q[l] <= merge_line_forward_m0[l][1] ? merge_op_m1_q[1] :
-            merge_line_forward_m0[l][0] ? merge_op_m1_q[0] :
-            encode_op(
-            merge_line_match_m0[l]
-        );
+            merge_line_forward_m0[l][0] ? merge_op_m1_q[0] : merge_line_match_op_m0[l];
         merge_id_pred_valid_m1_q[l] <= merge_id_linked_m0[l] &&
             ((|merge_id_forward_m0[l]) || (|merge_id_match_m0[l]));
         merge_id_pred_m1_q[l] <= merge_id_forward_m0[l][1] ? merge_op_m1_q[1] :
-            merge_id_forward_m0[l][0] ? merge_op_m1_q[0] :
-            encode_op(
-            merge_id_match_m0[l]
-        );
+            merge_id_forward_m0[l][0] ? merge_op_m1_q[0] : merge_id_match_op_m0[l];
       end
     end
   end
