@@ -32,6 +32,7 @@ runs=(
   "smie_messages 4"
   "smie_optable_pipe 1"
   "smie_optable_pipe 2"
+  "smie_optable_pipe 3"
 )
 if [ $# -gt 0 ]; then
   runs=()

@@ -38,8 +38,8 @@ const
   NUM_SRCS: NUM_PORTS + 1;
   NUM_CLASSES: 3;
   WBACK_LIST_BASE: NUM_SRCS * NUM_SLOTS * NUM_CLASSES;
-  REFUSE_LIST: WBACK_LIST_BASE + NUM_SLOTS;
-  NUM_LISTS: REFUSE_LIST + 1;
+  REFUSE_LIST_BASE: WBACK_LIST_BASE + NUM_SLOTS;
+  NUM_LISTS: REFUSE_LIST_BASE + NUM_SRCS;
 
 type
   port_t: 0..NUM_PORTS - 1;
@@ -212,7 +212,7 @@ end;
 function list_of(s: src_t; sl: slot_t; k: kind_t; marked: boolean): list_t;
 begin
   if marked then
-    return REFUSE_LIST;
+    return REFUSE_LIST_BASE + s;
   elsif k = K_WBACK then
     return WBACK_LIST_BASE + sl;
   else
@@ -222,7 +222,9 @@ end;
 
 function slot_of_list(l: list_t): slot_t;
 begin
-  if l >= WBACK_LIST_BASE then
+  if l >= REFUSE_LIST_BASE then
+    return 0;
+  elsif l >= WBACK_LIST_BASE then
     return l - WBACK_LIST_BASE;
   else
     return l % NUM_SLOTS;
@@ -280,7 +282,7 @@ begin
   n := 0;
   for i: pick_index_t do
     if picks[i].valid then
-      if !picks[i].refuse & picks[i].list != REFUSE_LIST & slot_of_list(picks[i].list) = s then
+      if !picks[i].refuse & picks[i].list < REFUSE_LIST_BASE & slot_of_list(picks[i].list) = s then
         n := n + 1;
       endif;
     endif;
@@ -305,7 +307,7 @@ end;
 function wback_stale(l: list_t): boolean;
 var target: seq_t;
 begin
-  if l < WBACK_LIST_BASE | l = REFUSE_LIST then
+  if l < WBACK_LIST_BASE | l >= REFUSE_LIST_BASE then
     return false;
   endif;
   if STALE_PER_SLOT then
@@ -689,13 +691,13 @@ ruleset l: list_t; r: boolean do
   rule "pick"
     picks_in_flight() < MAX_PICKS &
     (PICK_COUNT -> queued_in(l) > picks_of(l)) & (!PICK_COUNT -> queued_in(l) > 0) &
-    (r -> (l = REFUSE_LIST | !usable(slot_of_list(l)) | wback_stale(l))) &
-    (!r -> (l != REFUSE_LIST & usable(slot_of_list(l)) & !slots[slot_of_list(l)].hold &
+    (r -> (l >= REFUSE_LIST_BASE | !usable(slot_of_list(l)) | wback_stale(l))) &
+    (!r -> (l < REFUSE_LIST_BASE & usable(slot_of_list(l)) & !slots[slot_of_list(l)].hold &
             !wback_stale(l)))
   ==>
   var n: picks_t;
   begin
-    if r & l >= WBACK_LIST_BASE & l != REFUSE_LIST & usable(slot_of_list(l)) then
+    if r & l >= WBACK_LIST_BASE & l < REFUSE_LIST_BASE & usable(slot_of_list(l)) then
       assert jobs[ops[entry_at(l, picks_of(l)) - 1].job].stale
         "write-back refused for the stale mark of another job";
     endif;

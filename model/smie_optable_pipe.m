@@ -1,18 +1,24 @@
 -- scenario 1: key load under traffic
 -- scenario 2: release of slot 0 under traffic, then a rebind with a new key, without partial writes
+-- scenario 3: three entries, so that both merge lanes of a cycle meet the next arrival, without
+-- partial writes or commands
 const
   SCENARIO: 1;
   NUM_SRCS: 2;
   NUM_SLOTS: 2;
   NUM_LINES: 2;
-  NUM_ENTRIES: 2;
+  NUM_ENTRIES: (SCENARIO = 3 ? 3 : 2);
+  NUM_LANES: 2;
   NUM_CLASSES: 3;
+  NUM_KINDS: 3;
+  NUM_MASKS: (SCENARIO = 3 ? 8 : 4);
   SRC0_ARRIVALS: 2;
   SRC1_ARRIVALS: 1;
   NUM_ARRIVALS: SRC0_ARRIVALS + SRC1_ARRIVALS;
+  NUM_CMDS: (SCENARIO = 1 ? 1 : (SCENARIO = 2 ? 2 : 0));
   NUM_CLASS_QUEUES: NUM_SRCS * NUM_SLOTS * NUM_CLASSES;
-  REFUSE_QUEUE: NUM_CLASS_QUEUES;
-  NUM_QUEUES: NUM_CLASS_QUEUES + 1;
+  REFUSE_BASE: NUM_CLASS_QUEUES;
+  NUM_QUEUES: NUM_CLASS_QUEUES + NUM_SRCS;
   -- cycles the key store waits after raising hold or closing before it trusts keyuse
   DRAIN_WAIT: 1;
   -- merge stage 0 forwards from merge stage 1, from this cycle's completions and from this cycle's pick
@@ -31,8 +37,10 @@ const
 type
   src_t: 0..NUM_SRCS - 1;
   slot_t: 0..NUM_SLOTS - 1;
-  line_t: 0..NUM_LINES - 1;
+  line_t: scalarset(NUM_LINES);
   entry_t: 0..NUM_ENTRIES - 1;
+  lane_t: 0..NUM_LANES - 1;
+  lanes_t: 0..NUM_LANES;
   queue_t: 0..NUM_QUEUES - 1;
   seq_t: 1..NUM_ARRIVALS;
   seqx_t: 0..NUM_ARRIVALS;
@@ -44,7 +52,8 @@ type
   wait_t: 0..DRAIN_WAIT;
 
   kind_t: enum { K_READ, K_WRITE, K_PWRITE };
-  phase_t: enum { PH_REQUEST, PH_COMPLETE, PH_CLOCK };
+  mask_t: 0..NUM_MASKS - 1;
+  phase_t: enum { PH_REQUEST, PH_PICK, PH_CLOCK };
 
   -- parked on a link, pending wake, in the wake stages, queued, popped by the grant stage
   entry_state_t: enum { ES_PARKED, ES_PENDING, ES_WAKING, ES_QUEUED, ES_GRANTED };
@@ -78,6 +87,8 @@ type
     valid: boolean;
     seq: seq_t;
     entry: entry_t;
+    refuse_mark: boolean;
+    merge_epoch: epoch_t;
     hazard_valid: boolean;
     hazard_ptr: entry_t;
     id_valid: boolean;
@@ -98,6 +109,11 @@ type
   end;
 
   wake_rec: record
+    valid: boolean;
+    entry: entry_t;
+  end;
+
+  alloc_rec: record
     valid: boolean;
     entry: entry_t;
   end;
@@ -133,9 +149,10 @@ var
   phase: phase_t;
   entries: array [entry_t] of entry_rec;
   free: array [entry_t] of boolean;
+  alloc: array [lane_t] of alloc_rec;
   queues: array [queue_t] of queue_rec;
   arb_count: array [queue_t] of depth_t;
-  merge_s1: merge_rec;
+  merge_s1: array [lane_t] of merge_rec;
   pick_q: pick_rec;
   grant_g1: grant_rec;
   grant_q: grant_rec;
@@ -145,24 +162,29 @@ var
   live_q: boolean;
   cmd: cmd_state_t;
   cmd_wait: wait_t;
-  cmds_done: 0..2;
+  cmds_done: 0..NUM_CMDS;
 
   ops: array [seq_t] of op_rec;
   merge_count: seqx_t;
   arrivals: array [src_t] of arrivals_t;
 
   -- inputs of the current cycle
-  in_arrive: boolean;
-  in_entry: entry_t;
+  in_lanes: lanes_t;
   in_drain: wake_rec;
   in_pick: pick_rec;
-  in_cpl_rd: entry_t;
-  in_cpl_wr: entry_t;
-  in_cpl_wpath: entry_t;
 
 function is_live_seq(q: seq_t): boolean;
 begin
   return ops[q].state != OPS_NONE & ops[q].state != OPS_DONE;
+end;
+
+function kind_of(n: 0..NUM_KINDS - 1): kind_t;
+begin
+  switch n
+  case 0: return K_READ;
+  case 1: return K_WRITE;
+  else return K_PWRITE;
+  endswitch;
 end;
 
 function channel_of(k: kind_t): boolean;
@@ -206,7 +228,7 @@ end;
 
 function refuse_queue(qu: queue_t): boolean;
 begin
-  return qu = REFUSE_QUEUE | !usable(slot_of_queue(qu));
+  return qu >= REFUSE_BASE | !usable(slot_of_queue(qu));
 end;
 
 function queued_in(qu: queue_t): depth_t;
@@ -223,9 +245,44 @@ begin
   return n;
 end;
 
+function in_mask(m: mask_t; f: entry_t): boolean;
+var rest: mask_t;
+begin
+  rest := m;
+  for g: entry_t do
+    if g < f then
+      rest := rest / 2;
+    endif;
+  endfor;
+  return rest % 2 = 1;
+end;
+
+-- one read return, one write response and one write path completion per cycle, a partial write
+-- completing on either of the last two
+function completions_allowed(m: mask_t): boolean;
+var reads: 0..NUM_ENTRIES; writes: 0..NUM_ENTRIES; others: 0..NUM_ENTRIES;
+begin
+  reads := 0;
+  writes := 0;
+  others := 0;
+  for f: entry_t do
+    if in_mask(m, f) then
+      if !in_flight(f) then
+        return false;
+      endif;
+      switch ops[entries[f].seq].kind
+      case K_READ: reads := reads + 1;
+      case K_WRITE: writes := writes + 1;
+      else others := others + 1;
+      endswitch;
+    endif;
+  endfor;
+  return reads <= 1 & writes <= 1 & writes + others <= 2;
+end;
+
 function quiescent(): boolean;
 begin
-  return !merge_s1.valid & !pick_q.valid & !grant_g1.valid & !grant_q.valid &
+  return !merge_s1[0].valid & !merge_s1[1].valid & !pick_q.valid & !grant_g1.valid & !grant_q.valid &
     !wake_w1.valid & !wake_w2.valid &
     (cmd = CMD_IDLE | cmd = CMD_FINISHED) &
     forall e: entry_t do !entries[e].valid end &
@@ -289,15 +346,29 @@ begin
   endfor;
 end;
 
+-- reference record of an arrival taken by a merge lane
+procedure arrive_op(s: src_t; k: kind_t; l: line_t; sl: slot_t);
+begin
+  merge_count := merge_count + 1;
+  arrivals[s] := arrivals[s] + 1;
+  ops[merge_count].state := OPS_MERGED;
+  ops[merge_count].kind := k;
+  ops[merge_count].src := s;
+  ops[merge_count].slot := sl;
+  ops[merge_count].line := l;
+  ops[merge_count].key_held := false;
+end;
+
+function may_arrive(s: src_t; k: kind_t): boolean;
+begin
+  return arrivals[s] < (s = 0 ? SRC0_ARRIVALS : SRC1_ARRIVALS) & (SCENARIO = 1 | k != K_PWRITE);
+end;
+
 procedure clear_inputs();
 begin
-  undefine in_arrive;
-  undefine in_entry;
+  undefine in_lanes;
   undefine in_drain;
   undefine in_pick;
-  undefine in_cpl_rd;
-  undefine in_cpl_wr;
-  undefine in_cpl_wpath;
 end;
 
 startstate
@@ -305,8 +376,12 @@ begin
   phase := PH_REQUEST;
   for e: entry_t do
     clear_entry(e);
-    free[e] := true;
+    free[e] := e != 0 & e != NUM_ENTRIES - 1;
   endfor;
+  alloc[0].valid := true;
+  alloc[0].entry := 0;
+  alloc[1].valid := true;
+  alloc[1].entry := NUM_ENTRIES - 1;
   for qu: queue_t do
     queues[qu].busy := false;
     undefine queues[qu].head;
@@ -316,8 +391,10 @@ begin
   for s: src_t do
     arrivals[s] := 0;
   endfor;
-  undefine merge_s1;
-  merge_s1.valid := false;
+  for i: lane_t do
+    undefine merge_s1[i];
+    merge_s1[i].valid := false;
+  endfor;
   undefine pick_q;
   pick_q.valid := false;
   undefine grant_g1;
@@ -351,109 +428,80 @@ begin
   clear_inputs();
 end;
 
--- inputs 1: arrival into merge stage 0
-ruleset s: src_t; k: kind_t; l: line_t; sl: slot_t; a: entry_t do
+-- inputs 1: arrivals into merge stage 0, lane 0 with a held entry and lane 1 only when both are held
+-- lane 1 takes the next arrival in merge order, which has the other source and the other line
+ruleset s: src_t; k: kind_t; l: line_t; sl: slot_t; k1: 0..NUM_KINDS; sl1: slot_t do
   rule "arrive"
-    phase = PH_REQUEST & isundefined(in_arrive) &
-    arrivals[s] < (s = 0 ? SRC0_ARRIVALS : SRC1_ARRIVALS) & free[a] &
-    (SCENARIO = 1 | k != K_PWRITE) &
-    forall f: entry_t do (f < a) -> !free[f] end
+    phase = PH_REQUEST & isundefined(in_lanes) & may_arrive(s, k) & (alloc[0].valid | alloc[1].valid) &
+    (k1 = NUM_KINDS -> sl1 = 0) &
+    (k1 != NUM_KINDS ->
+      (alloc[0].valid & alloc[1].valid & may_arrive(NUM_SRCS - 1 - s, kind_of(k1))))
   ==>
   begin
-    merge_count := merge_count + 1;
-    arrivals[s] := arrivals[s] + 1;
-    ops[merge_count].state := OPS_MERGED;
-    ops[merge_count].kind := k;
-    ops[merge_count].src := s;
-    ops[merge_count].slot := sl;
-    ops[merge_count].line := l;
-    ops[merge_count].key_held := false;
-    in_arrive := true;
-    in_entry := a;
+    arrive_op(s, k, l, sl);
+    in_lanes := 1;
+    if k1 != NUM_KINDS then
+      for l1: line_t do
+        if l1 != l then
+          arrive_op(NUM_SRCS - 1 - s, kind_of(k1), l1, sl1);
+        endif;
+      endfor;
+      in_lanes := 2;
+    endif;
+    phase := PH_PICK;
   end;
 end;
 
 rule "no arrival"
-  phase = PH_REQUEST & isundefined(in_arrive)
+  phase = PH_REQUEST & isundefined(in_lanes)
 ==>
 begin
-  in_arrive := false;
+  in_lanes := 0;
+  phase := PH_PICK;
 end;
 
--- the wake stage takes one pending entry per cycle, in an order the model leaves free
-ruleset d: entry_t do
-  rule "drain"
-    phase = PH_REQUEST & !isundefined(in_arrive) & entries[d].valid & entries[d].state = ES_PENDING
+-- inputs 2: w0 takes one pending entry in an order the model leaves free, and the arbiter picks a
+-- list with a count, a refusal or a normal pick of a slot without hold, or idles
+ruleset d: 0..NUM_ENTRIES; qu: 0..NUM_QUEUES do
+  rule "wake and pick"
+    phase = PH_PICK &
+    (d = NUM_ENTRIES -> !exists f: entry_t do entries[f].valid & entries[f].state = ES_PENDING end) &
+    (d != NUM_ENTRIES -> (entries[d].valid & entries[d].state = ES_PENDING)) &
+    (qu != NUM_QUEUES -> (arb_count[qu] > 0 & (refuse_queue(qu) | !slots[slot_of_queue(qu)].hold)))
   ==>
   begin
-    in_drain.valid := true;
-    in_drain.entry := d;
-    phase := PH_COMPLETE;
-  end;
-end;
-
-rule "no drain"
-  phase = PH_REQUEST & !isundefined(in_arrive) &
-  !exists f: entry_t do entries[f].valid & entries[f].state = ES_PENDING end
-==>
-begin
-  undefine in_drain;
-  in_drain.valid := false;
-  phase := PH_COMPLETE;
-end;
-
--- the arbiter: refusals first, normal picks only for slots without hold, from its own counts
-ruleset qu: queue_t do
-  rule "pick"
-    phase = PH_COMPLETE & isundefined(in_pick.valid) & arb_count[qu] > 0 &
-    (refuse_queue(qu) |
-     (!slots[slot_of_queue(qu)].hold &
-      !exists q2: queue_t do arb_count[q2] > 0 & refuse_queue(q2) end))
-  ==>
-  begin
-    in_pick.valid := true;
-    in_pick.queue := qu;
-    in_pick.refuse := refuse_queue(qu);
-  end;
-end;
-
-rule "no pick"
-  phase = PH_COMPLETE & isundefined(in_pick.valid) &
-  !exists q2: queue_t do arb_count[q2] > 0 & refuse_queue(q2) end
-==>
-begin
-  undefine in_pick;
-  in_pick.valid := false;
-end;
-
--- inputs 2: completions from the read return, the write response and the write path
-ruleset r: 0..NUM_ENTRIES; w: 0..NUM_ENTRIES; p: 0..NUM_ENTRIES do
-  rule "completions"
-    phase = PH_COMPLETE & !isundefined(in_pick.valid) &
-    (r = NUM_ENTRIES | (in_flight(r) & ops[entries[r].seq].kind = K_READ)) &
-    (w = NUM_ENTRIES | (in_flight(w) & ops[entries[w].seq].kind != K_READ)) &
-    (p = NUM_ENTRIES | (in_flight(p) & ops[entries[p].seq].kind = K_PWRITE)) &
-    (r = NUM_ENTRIES | r != w) & (r = NUM_ENTRIES | r != p) & (w = NUM_ENTRIES | w != p)
-  ==>
-  begin
-    if r != NUM_ENTRIES then in_cpl_rd := r; endif;
-    if w != NUM_ENTRIES then in_cpl_wr := w; endif;
-    if p != NUM_ENTRIES then in_cpl_wpath := p; endif;
+    undefine in_drain;
+    in_drain.valid := d != NUM_ENTRIES;
+    if d != NUM_ENTRIES then
+      in_drain.entry := d;
+    endif;
+    undefine in_pick;
+    in_pick.valid := qu != NUM_QUEUES;
+    if qu != NUM_QUEUES then
+      in_pick.queue := qu;
+      in_pick.refuse := refuse_queue(qu);
+    endif;
     phase := PH_CLOCK;
   end;
 end;
 
--- one clock edge, with the last key use of at most one operation and a command start
-ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
+-- one clock edge, with the completions of read return, write response and write path, the last key
+-- use of at most one operation and a command start
+ruleset m: mask_t; u: 0..NUM_ARRIVALS; c: 0..1 do
   rule "clock"
-    phase = PH_CLOCK & (u = 0 | (ops[u].state = OPS_FLIGHT | ops[u].state = OPS_DONE)) &
+    phase = PH_CLOCK & completions_allowed(m) & (u = 0 | (ops[u].state = OPS_FLIGHT | ops[u].state = OPS_DONE)) &
     (u = 0 | (!isundefined(ops[u].key_held) & ops[u].key_held)) &
-    (c = 0 | (cmd = CMD_IDLE & cmds_done < (SCENARIO = 2 ? 2 : 1)))
+    (c = 0 | (cmd = CMD_IDLE & cmds_done < NUM_CMDS))
   ==>
   var
     old: array [entry_t] of entry_rec;
     old_queues: array [queue_t] of queue_rec;
-    old_s1: merge_rec;
+    old_s1: array [lane_t] of merge_rec;
+    lane_entry: array [lane_t] of entry_t;
+    load: array [lane_t] of boolean;
+    lowest: 0..NUM_ENTRIES;
+    highest: 0..NUM_ENTRIES;
+    matches: 0..NUM_LANES;
     old_g1: grant_rec;
     old_keyuse: count_t;
     done: array [entry_t] of boolean;
@@ -476,28 +524,60 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
     old_keyuse := slots[0].keyuse;
     undefine picked;
 
+    -- allocation: lane 0 takes register 0 when it holds an entry, lane 1 the other register
+    load[0] := !alloc[0].valid;
+    load[1] := !alloc[1].valid;
+    if in_lanes > 0 then
+      if alloc[0].valid then
+        lane_entry[0] := alloc[0].entry;
+        load[0] := true;
+      else
+        lane_entry[0] := alloc[1].entry;
+        load[1] := true;
+      endif;
+    endif;
+    if in_lanes = 2 then
+      lane_entry[1] := alloc[1].entry;
+      load[1] := true;
+    endif;
+
+    -- reload from the free entries of the registered vector, register 0 lowest and register 1 highest
+    lowest := NUM_ENTRIES;
+    highest := NUM_ENTRIES;
+    for f: entry_t do
+      if free[f] then
+        if lowest = NUM_ENTRIES then
+          lowest := f;
+        endif;
+        highest := f;
+      endif;
+    endfor;
+    if load[0] then
+      undefine alloc[0];
+      alloc[0].valid := false;
+      if lowest != NUM_ENTRIES then
+        alloc[0].valid := true;
+        alloc[0].entry := lowest;
+        free[lowest] := false;
+        if highest = lowest then
+          highest := NUM_ENTRIES;
+        endif;
+      endif;
+    endif;
+    if load[1] then
+      undefine alloc[1];
+      alloc[1].valid := false;
+      if highest != NUM_ENTRIES then
+        alloc[1].valid := true;
+        alloc[1].entry := highest;
+        free[highest] := false;
+      endif;
+    endif;
+
     -- completions of this cycle, each a message the entry must expect
     for f: entry_t do
-      done[f] := false;
+      done[f] := in_mask(m, f);
     endfor;
-    if !isundefined(in_cpl_rd) then
-      if ops[entries[in_cpl_rd].seq].kind != K_READ then
-        error "read completion for an entry that issued no read";
-      endif;
-      done[in_cpl_rd] := true;
-    endif;
-    if !isundefined(in_cpl_wr) then
-      if ops[entries[in_cpl_wr].seq].kind = K_READ then
-        error "write completion for a read entry";
-      endif;
-      done[in_cpl_wr] := true;
-    endif;
-    if !isundefined(in_cpl_wpath) then
-      if ops[entries[in_cpl_wpath].seq].kind != K_PWRITE then
-        error "write path completion for an entry that is no partial write";
-      endif;
-      done[in_cpl_wpath] := true;
-    endif;
     if grant_q.valid & grant_q.refuse then
       done[grant_q.entry] := true;
     endif;
@@ -627,69 +707,67 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       append(wake_w2.entry);
     endif;
 
-    -- merge stage 1: write the entry and its links, append it on lane m when it is ready
-    if merge_s1.valid then
-      e := merge_s1.entry;
-      q := merge_s1.seq;
-      entries[e].valid := true;
-      entries[e].seq := q;
-      entries[e].refuse_mark := slots[ops[q].slot].closing;
-      if slots[ops[q].slot].closing then
-        entries[e].queue := REFUSE_QUEUE;
-      else
-        entries[e].queue := class_queue(ops[q].src, ops[q].slot, ops[q].kind);
-      endif;
-      ops[q].merged_closing := slots[ops[q].slot].closing;
-      if usable(ops[q].slot) then
-        ops[q].merge_epoch := slots[ops[q].slot].epoch;
-      else
-        ops[q].merge_epoch := 0;
-      endif;
-      entries[e].tail := true;
-      entries[e].id_tail := true;
-      undefine entries[e].next;
-      entries[e].hazard_wait := false;
-      undefine entries[e].hazard_ptr;
-      if merge_s1.hazard_valid then
-        if !done[merge_s1.hazard_ptr] then
-          entries[e].hazard_wait := true;
-          entries[e].hazard_ptr := merge_s1.hazard_ptr;
-          entries[merge_s1.hazard_ptr].tail := false;
+    -- merge stage 1: write the entries and their links, append each ready one on its lane (m0, m1)
+    for i: lane_t do
+      if old_s1[i].valid then
+        e := old_s1[i].entry;
+        q := old_s1[i].seq;
+        entries[e].valid := true;
+        entries[e].seq := q;
+        entries[e].refuse_mark := old_s1[i].refuse_mark;
+        if old_s1[i].refuse_mark then
+          entries[e].queue := REFUSE_BASE + ops[q].src;
+        else
+          entries[e].queue := class_queue(ops[q].src, ops[q].slot, ops[q].kind);
         endif;
-      endif;
-      entries[e].id_wait := false;
-      undefine entries[e].id_ptr;
-      undefine entries[e].id_at_append;
-      if merge_s1.id_valid then
-        ip := merge_s1.id_ptr;
-        if ID_APPEND_RELEASE & entries[ip].queue = entries[e].queue then
-          -- a same-queue predecessor already queued is ahead in queue order
-          if ID_QUEUED_CHECK then
-            ahead := entries[ip].state = ES_QUEUED | entries[ip].state = ES_GRANTED;
-          else
-            ahead := (wake_w2.valid & wake_w2.entry = ip) | (pick_entry & picked = ip);
+        ops[q].merged_closing := old_s1[i].refuse_mark;
+        ops[q].merge_epoch := old_s1[i].merge_epoch;
+        entries[e].tail := true;
+        entries[e].id_tail := true;
+        undefine entries[e].next;
+        entries[e].hazard_wait := false;
+        undefine entries[e].hazard_ptr;
+        if old_s1[i].hazard_valid then
+          if !done[old_s1[i].hazard_ptr] then
+            entries[e].hazard_wait := true;
+            entries[e].hazard_ptr := old_s1[i].hazard_ptr;
+            entries[old_s1[i].hazard_ptr].tail := false;
           endif;
-          if !ahead then
+        endif;
+        entries[e].id_wait := false;
+        undefine entries[e].id_ptr;
+        undefine entries[e].id_at_append;
+        if old_s1[i].id_valid then
+          ip := old_s1[i].id_ptr;
+          if ID_APPEND_RELEASE & entries[ip].queue = entries[e].queue then
+            -- a same-queue predecessor already queued is ahead in queue order
+            if ID_QUEUED_CHECK then
+              ahead := entries[ip].state = ES_QUEUED | entries[ip].state = ES_GRANTED;
+            else
+              ahead := (wake_w2.valid & wake_w2.entry = ip) | (pick_entry & picked = ip);
+            endif;
+            if !ahead then
+              entries[e].id_wait := true;
+              entries[e].id_ptr := ip;
+              entries[e].id_at_append := true;
+            endif;
+          elsif !(pick_entry & picked = ip) then
             entries[e].id_wait := true;
             entries[e].id_ptr := ip;
-            entries[e].id_at_append := true;
+            entries[e].id_at_append := false;
           endif;
-        elsif !(pick_entry & picked = ip) then
-          entries[e].id_wait := true;
-          entries[e].id_ptr := ip;
-          entries[e].id_at_append := false;
+          if entries[ip].valid then
+            entries[ip].id_tail := false;
+          endif;
         endif;
-        if entries[ip].valid then
-          entries[ip].id_tail := false;
+        if entries[e].hazard_wait | entries[e].id_wait then
+          entries[e].state := ES_PARKED;
+        else
+          entries[e].state := ES_QUEUED;
+          append(e);
         endif;
       endif;
-      if entries[e].hazard_wait | entries[e].id_wait then
-        entries[e].state := ES_PARKED;
-      else
-        entries[e].state := ES_QUEUED;
-        append(e);
-      endif;
-    endif;
+    endfor;
 
     -- parked entries whose last link cleared in this cycle become pending
     for f: entry_t do
@@ -707,58 +785,81 @@ ruleset u: 0..NUM_ARRIVALS; c: 0..1 do
       entries[in_drain.entry].state := ES_WAKING;
     endif;
 
-    -- merge stage 0: compare the line and the ID group, forwarding from stage 1
-    if in_arrive then
-      assert free[in_entry] "allocation of an entry that is not free";
-      free[in_entry] := false;
-      q := merge_count;
-      hv := false;
-      undefine hp;
-      iv := false;
-      undefine ip;
-      if FWD_MERGE & old_s1.valid & ops[old_s1.seq].line = ops[q].line then
-        hv := true;
-        hp := old_s1.entry;
-      else
-        for f: entry_t do
-          if old[f].valid & !(FWD_CPL & done[f]) then
-            if old[f].tail & ops[old[f].seq].line = ops[q].line then
+    -- merge stage 0: each lane compares the line and the ID group, forwarding from both lanes of stage 1
+    for i: lane_t do
+      undefine merge_s1[i];
+      merge_s1[i].valid := false;
+    endfor;
+    for i: lane_t do
+      if i < in_lanes then
+        e := lane_entry[i];
+        assert !entries[e].valid & !free[e] "allocation of an entry that is not held";
+        q := merge_count - in_lanes + 1 + i;
+        hv := false;
+        undefine hp;
+        iv := false;
+        undefine ip;
+        matches := 0;
+        for j: lane_t do
+          if FWD_MERGE & old_s1[j].valid then
+            if ops[old_s1[j].seq].line = ops[q].line then
               hv := true;
-              hp := f;
+              hp := old_s1[j].entry;
+              matches := matches + 1;
             endif;
           endif;
         endfor;
-      endif;
-      if FWD_MERGE & old_s1.valid & same_id_group(old_s1.seq, q) then
-        iv := true;
-        ip := old_s1.entry;
-      else
-        for f: entry_t do
-          if old[f].valid & !(FWD_PICK & pick_entry & picked = f) then
-            if old[f].id_tail & old[f].state != ES_GRANTED & same_id_group(old[f].seq, q) then
+        assert matches <= 1 "two stage 1 lanes on the line of one stage 0 lane";
+        if !hv then
+          for f: entry_t do
+            if old[f].valid & !(FWD_CPL & done[f]) then
+              if old[f].tail & ops[old[f].seq].line = ops[q].line then
+                hv := true;
+                hp := f;
+              endif;
+            endif;
+          endfor;
+        endif;
+        matches := 0;
+        for j: lane_t do
+          if FWD_MERGE & old_s1[j].valid then
+            if same_id_group(old_s1[j].seq, q) then
               iv := true;
-              ip := f;
+              ip := old_s1[j].entry;
+              matches := matches + 1;
             endif;
           endif;
         endfor;
+        assert matches <= 1 "two stage 1 lanes in the ID group of one stage 0 lane";
+        if !iv then
+          for f: entry_t do
+            if old[f].valid & !(FWD_PICK & pick_entry & picked = f) then
+              if old[f].id_tail & old[f].state != ES_GRANTED & same_id_group(old[f].seq, q) then
+                iv := true;
+                ip := f;
+              endif;
+            endif;
+          endfor;
+        endif;
+        merge_s1[i].valid := true;
+        merge_s1[i].seq := q;
+        merge_s1[i].entry := e;
+        merge_s1[i].refuse_mark := slots[ops[q].slot].closing;
+        if usable(ops[q].slot) then
+          merge_s1[i].merge_epoch := slots[ops[q].slot].epoch;
+        else
+          merge_s1[i].merge_epoch := 0;
+        endif;
+        merge_s1[i].hazard_valid := hv;
+        if hv then
+          merge_s1[i].hazard_ptr := hp;
+        endif;
+        merge_s1[i].id_valid := iv;
+        if iv then
+          merge_s1[i].id_ptr := ip;
+        endif;
       endif;
-      merge_s1.valid := true;
-      merge_s1.seq := q;
-      merge_s1.entry := in_entry;
-      merge_s1.hazard_valid := hv;
-      undefine merge_s1.hazard_ptr;
-      if hv then
-        merge_s1.hazard_ptr := hp;
-      endif;
-      merge_s1.id_valid := iv;
-      undefine merge_s1.id_ptr;
-      if iv then
-        merge_s1.id_ptr := ip;
-      endif;
-    else
-      undefine merge_s1;
-      merge_s1.valid := false;
-    endif;
+    endfor;
 
     -- grant registers
     if pick_entry then
@@ -861,6 +962,17 @@ end;
 
 invariant "no entry both free and live"
   forall e: entry_t do !(free[e] & entries[e].valid) end;
+
+invariant "allocation registers hold distinct entries that are neither free nor live"
+  forall i: lane_t do
+    alloc[i].valid -> (!free[alloc[i].entry] & !entries[alloc[i].entry].valid)
+  end &
+  ((alloc[0].valid & alloc[1].valid) -> alloc[0].entry != alloc[1].entry);
+
+invariant "the two lanes of one cycle differ in source and line"
+  merge_s1[1].valid -> (merge_s1[0].valid &
+    ops[merge_s1[0].seq].src != ops[merge_s1[1].seq].src &
+    ops[merge_s1[0].seq].line != ops[merge_s1[1].seq].line);
 
 invariant "queue heads are valid entries of the queue"
   forall qu: queue_t do
