@@ -40,10 +40,11 @@ The model contains:
 * Wake. A parked entry whose links have cleared is appended to its list at any later step and in any
   order, which stands for the pending bit and the wake stages.
 * The ready lists as FIFO lists: one per source, slot and class (read, write, partial), one write-back
-  list per slot and the refusal list, which takes every entry with the refuse mark.
+  list per slot and one refusal list per source, which takes the source's entries with the refuse
+  mark.
 * The arbiter counts. A list can be picked while its queued entries outnumber its picks in flight, so
   it can be picked again before the first pick has popped its entry. Scenario 1 allows two picks in
-  flight and the others one. A pick is a refusal when the list is the refusal list, its slot is not
+  flight and the others one. A pick is a refusal when the list is a refusal list, its slot is not
   usable, or it is a write-back list whose next write-back is stale. A normal pick needs a usable slot
   without hold and counts one key user at once.
 * Grant. The oldest pick pops the head of its list. A refusal completes the entry, and a normal grant
@@ -102,30 +103,42 @@ Pipeline model
 --------------
 
 ``model/smie_optable_pipe.m`` follows the op table cycle by cycle. A cycle is three rule steps: the
-arrival with the wake-stage choice, the arbiter pick with the completions, and the clock edge, which
-also carries the last key use of at most one operation and the start of a command. The clock edge
+arrivals, the wake-stage choice with the arbiter pick, and the clock edge, which also carries the
+completions, the last key use of at most one operation and the start of a command. The clock edge
 computes the next state from the registered state of the cycle. The tables and stages are those of
 ``doc/design.rst``:
 
-* Two-stage merge. Stage 0 allocates the lowest free entry and compares the line and the ID group
-  against the table. Stage 1 writes the entry, its hazard and ID links, its refuse mark and its list,
-  and appends it on lane M when it has no link.
+* Two merge lanes. Lane 0 takes the next arrival in merge order, and lane 1 the arrival after it in
+  the same cycle, which has the other source and the other line. The model has two sources and two
+  lines, so lane 1 has no other choice.
+* Two allocation registers, loaded at the clock edge from the free entries of the registered free
+  vector. Only a register that gave its entry away or holds none is loaded, register 0 with the
+  lowest free entry and register 1 with the highest. A single free entry goes to register 0 when it
+  is loading and to register 1 otherwise. Lane 0 uses register 0 when it holds an entry and register 1
+  otherwise, and lane 1 uses register 1 and runs only when both hold an entry. An entry that
+  completes can therefore take an arrival two cycles later.
+* Two-stage merge with two lanes in each stage. Stage 0 compares each lane against the table and
+  both lanes of stage 1 and takes the refuse mark from the closing bit of the slot. Stage 1 writes
+  the entries, their hazard and ID links, marks and lists, and appends each entry without a link on
+  its lane (M0 or M1).
 * Entries with a valid bit, a state (parked, pending, waking, queued, granted), a free vector, a tail
   bit per line and an ID tail bit per ID group, so that no search for the youngest entry is needed.
 * Ready lists threaded through the entries (head, tail, next), one per source, slot and class (read,
-  write, partial write), and the refusal list.
+  write, partial write), and one refusal list per source.
 * The wake stages. w0 takes one pending entry per cycle in an order the model leaves free, w1 carries
-  it, and w2 appends it on lane W ahead of lane M.
+  it, and w2 appends it on lane W. Within one cycle the lanes append in the order W, M0, M1.
 * An ID link released at the predecessor's append when both go to the same list, and at its pick
   otherwise.
 * The arbiter's count of every list, raised at the edge of an append and lowered at the edge of its
-  own pick. The arbiter picks any list with a nonzero count, refusals first (refusal list, lists of
-  an unusable slot), and a normal pick only when the slot has no hold.
+  own pick. The arbiter picks any list with a nonzero count or idles. A refusal list, or a list of an
+  unusable slot, is picked as a refusal, and any other list only when its slot has no hold. Refusals
+  have no precedence over normal picks.
 * The registered pick, grant stage g0 (head, or the second entry behind the pop in g1, granted mark,
   ID wake), grant stage g1 (head advance), and the registered grant output, in the cycle of which the
   tweak pipeline reads the key.
-* Up to four completions per cycle: read completion, write completion, write-path completion of a
-  failed partial write, and the completion of a refused entry in its refusal output cycle.
+* Completions from one read return, one write response and one write path per cycle, a partial write
+  completing on either of the last two, and the completion of a refused entry in its refusal output
+  cycle.
 * The key-use count, raised by the pick in g0 and lowered by the last key use, the key load and the
   release of slot 0 with the registered live query, and a rebind with a new key.
 
@@ -134,21 +147,34 @@ Stage 0 forwards three events of its own cycle, because it reads the registered 
 =================  ================================================================================
 Forward            Rule
 =================  ================================================================================
-Stage 1            An arrival in stage 1 with the same line, or the same ID group, is the predecessor
+Stage 1            An arrival in either lane of stage 1 with the same line, or the same ID group, is
+                   the predecessor. The two lanes of stage 1 differ in line and source, so at most one
+                   matches on each
 Completion         An entry completing in this cycle is no hazard predecessor
 Pick               An entry popped by g0 in this cycle is no ID predecessor
 =================  ================================================================================
 
-Stage 1 in turn sets no hazard link whose predecessor completes in its cycle, no ID link whose
-predecessor is popped in its cycle, and no ID link to a same-list predecessor that is already queued
-or is appended on lane W in its cycle. Grant stage g0 takes ``next`` of the entry in g1 when both
-stages hold the same list. An append to a list whose only entry g1 pops in the same cycle leaves the
-new entry as head and tail.
+The two lanes of one stage are not compared with each other. Stage 1 in turn sets no hazard link whose
+predecessor completes in its cycle, no ID link whose predecessor is popped in its cycle, and no ID link
+to a same-list predecessor that is already queued or is appended on lane W in its cycle. Grant stage
+g0 takes ``next`` of the entry in g1 when both stages hold the same list. An append to a list whose
+only entry g1 pops in the same cycle leaves the lane-W entry as head and a merge-lane entry behind it.
 
-Two scenarios run, with two sources (two arrivals and one), two slots, two lines and two entries, so the
-third arrival waits for a free entry and every pair of requests can meet on a line, an ID group or a
-list. Scenario 1 loads the key of slot 0 once and draws reads, full writes and partial writes.
-Scenario 2 releases slot 0 and rebinds it with a new key, and draws reads and full writes.
+Three scenarios run, with two sources (two arrivals and one), two slots and two lines, so every pair of
+requests can meet on a line, an ID group or a list.
+
+========  =======  ==================================================================================
+Scenario  Entries  Content
+========  =======  ==================================================================================
+1         2        Key load of slot 0. Reads, full writes and partial writes. The third arrival waits
+                   for a free entry
+2         2        Release of slot 0, then a rebind with a new key. Reads and full writes
+3         3        No command. Reads and full writes. An arrival on either lane of stage 0 can meet
+                   an arrival on the other lane of stage 1
+========  =======  ==================================================================================
+
+With two entries both lanes can merge in one cycle, but no entry is then left for an arrival in the
+next, so the forwarding across lanes is reached only in scenario 3.
 
 Six constants each remove one rule of the pipeline, and a seventh replaces one rule with a simpler
 one. The case column names the counterexample that the rule answers.
@@ -197,7 +223,11 @@ Tables (pipeline model)         No entry is both free and valid. The head and ta
                                 equals its queued entries. A parked entry has a link. Only a ready entry is
                                 appended. A pick finds a queued entry of its list. An ID successor parked on
                                 an append is never released by a pick. Every completion finds a granted
-                                entry outside the grant stages, so every entry completes exactly once
+                                entry outside the grant stages, so every entry completes exactly once. The
+                                allocation registers hold distinct entries that are neither free nor valid
+Merge lanes (pipeline model)    Lane 1 of stage 1 is valid only with lane 0, and the two lanes differ in
+                                source and line. No lane of stage 0 matches both lanes of stage 1 on the
+                                line, or both on the ID group
 Lists (message model)           The queued entries of a list hold distinct places. A grant pops a queued
                                 entry of the picked list. A same-list ID successor is never still parked when
                                 its predecessor is granted
@@ -218,9 +248,9 @@ The models fix the following points, which the requirements leave open.
 * The key store reads the key-use count no earlier than the second cycle in which hold (or closing)
   is high. The count is raised by the registered pick, so a pick made in the last cycle before the
   arbiter sees hold reaches the count one cycle after hold is seen.
-* The refuse mark is set in merge stage 1 from the closing bit. In the pipeline it is needed for
-  safety, because the registered live query can miss an entry that is still in the merge stages when
-  the release frees the slot (case P6). In the message model, whose live query sees every entry at
+* The refuse mark is taken in merge stage 0 from the closing bit and written in stage 1. In the
+  pipeline it is needed for safety, because the registered live query can miss an entry that is still
+  in the merge stages when the release frees the slot (case P6). In the message model, whose live query sees every entry at
   once, the mark only keeps a steady stream of new operations from holding the release off.
 * An operation that merged while its slot was free, after a release had ended, carries no mark. It is
   refused when the slot is still free at its grant, and it is served under the binding in force at its
@@ -250,6 +280,12 @@ The models fix the following points, which the requirements leave open.
 * Grant stage g0 reads the head of a list from the registered head table unless g1 pops the same list
   in its cycle, and then takes the popped entry's ``next`` (case P7). The arbiter count keeps g0 from
   needing an entry that is not yet linked.
+* The two arrivals of one cycle come from different sources and lines, so neither links to the other
+  and stage 0 compares each lane only with the table and with stage 1. Stage 1 appends them on their
+  own lanes, which never reach the same list, behind lane W.
+* Refusals take turns with normal picks. The arbiter of the models may idle in any cycle, also while a
+  refusal waits, so the liveness check finds for every state a path on which the refusal is picked,
+  and the bound on its wait rests on the argument in ``doc/design.rst``.
 * A release makes a correction job of the slot stale. A job that is searching ends at once, and a
   write-back that merges later is refused.
 
@@ -259,10 +295,11 @@ Left out
 The models do not contain weights, caps, credits and the MAC meter (the arbiter may always idle),
 read and write trackers, the AXI channels themselves, burst errors, downstream errors, fault queues,
 the search itself (its result is chosen freely), the initializer and the scrubber, more than one key
-load or release per run (except the release, rebind and key load sequences), and reset. Arrivals that
-meet in the same cycle are ordered by the merge before they reach the models. The pipeline model uses
-two entries and three arrivals, and its scenario 2 leaves out partial writes, because larger sizes run
-past five minutes.
+load or release per run (except the release, rebind and key load sequences), and reset. Both take
+arrivals in merge order. The choice of the merge between the source heads (timestamps, the next
+arrival of a source, and the age of at least two cycles that lane 1 needs for the maintenance head)
+is not modelled. The message model merges the two arrivals of a cycle in two steps, which it may run
+back to back, because they have no link between them.
 
 The message model leaves out the following, each to keep its runs within the five-minute limit.
 
@@ -285,18 +322,29 @@ The message model leaves out the following, each to keep its runs within the fiv
 The fields of an operation are undefined once they are no longer read, and a job drops its raw data
 when it ends, so that equal states are not told apart by stale values.
 
-The pipeline model leaves out the arbiter tree, whose top stage checks every candidate exactly against
-the counts and slot state that the model's arbiter reads directly, and the write-back register and its
-stale bit. With two entries no cycle has more than two completions, so the case of four completions,
-a pick and a merge in one cycle rests on the argument in ``doc/design.rst`` and on the directed tests.
+The pipeline model leaves out the following.
+
+* The maintenance source, the write-back register and its stale bit, and the arbiter tree, whose top
+  stage checks every candidate exactly against the counts and slot state that the model's arbiter
+  reads directly.
+* Sizes beyond two entries and three arrivals in scenarios 1 and 2, three entries in scenario 3 and
+  partial writes in scenarios 2 and 3, because larger models run past five minutes. No entry is
+  reused in scenario 3.
+* More than two completions from the memory in one cycle. The case of four completions, a pick and
+  two merges in one cycle rests on the argument in ``doc/design.rst`` and on the directed tests.
+* The release points of the ID link that ``doc/design.rst`` gives. The model releases a same-list link
+  at the predecessor's append on lane W, one cycle after the design's release in w1, and has no
+  priority in w0 for the successor of the entry in w1. It releases a link to another list at the
+  predecessor's pick in g0, one cycle before the design's release in g1, and stage 0 forwards that pick
+  where the design's stage 1 reads the granted state instead.
 
 Results
 -------
 
-rumur 2025.02.02. The rows with the defaults were measured with ``make model`` and the others with
-``model/run_models.sh`` and the constants shown, all with two threads and ``cc -O2 -mcx16``, at a
-lowered priority on a machine loaded by other builds to about one and a half times its core count, so
-the times are long for their state counts. The times are those of the verifier and include the liveness
+rumur 2025.02.02, on the models of commit fa74d08. The rows with the defaults were measured with
+``make model`` and the others with ``model/run_models.sh`` and the constants shown, all with two
+threads and ``cc -O2 -mcx16``, at a lowered priority on a machine loaded by other builds to about twice
+its core count, so the times are long for their state counts. The times are those of the verifier and include the liveness
 check. A run that stops at a safety error reports the states explored until then, and with more than one
 thread that number changes from run to run. A liveness violation is reported only after the full search.
 
@@ -316,119 +364,126 @@ thread that number changes from run to run. A liveness violation is reported onl
      - Defaults
      - 773,334
      - 2,473,730
-     - 123
+     - 124
      - Pass
    * - ``smie_messages``
      - 2
      - Defaults
-     - 304,632
-     - 908,129
-     - 29
+     - 306,448
+     - 914,981
+     - 40
      - Pass
    * - ``smie_messages``
      - 3
      - Defaults
      - 205,816
      - 574,760
-     - 19
+     - 26
      - Pass
    * - ``smie_messages``
      - 4
      - Defaults
-     - 51,116
-     - 106,619
+     - 51,620
+     - 107,771
      - 3
      - Pass
    * - ``smie_messages``
      - 4
      - ``LIVE_SEARCH_REG=false``
-     - 558
-     - 933
+     - 2,466
+     - 4,507
      - 0
      - Fail, case M7
    * - ``smie_messages``
      - 4
      - ``STALE_PER_SLOT=true``
-     - 1,798
-     - 3,397
+     - 4,785
+     - 9,323
      - 0
      - Fail, case M8
    * - ``smie_messages``
      - 1
      - ``PICK_COUNT=false``
-     - 11,561
-     - 19,728
+     - 5,440
+     - 8,283
      - 0
      - Fail, case M9
    * - ``smie_messages``
      - 1
      - ``SAME_LIST_ID_WAIT=false``
-     - 2,009
-     - 2,839
-     - 0
+     - 46,565
+     - 104,696
+     - 1
      - Fail, case M10
    * - ``smie_optable_pipe``
      - 1
      - Defaults
-     - 3,631,604
-     - 6,194,016
-     - 212
+     - 966,486
+     - 2,155,537
+     - 181
      - Pass
    * - ``smie_optable_pipe``
      - 2
      - Defaults
-     - 2,534,626
-     - 3,927,627
-     - 155
+     - 858,004
+     - 1,749,079
+     - 153
+     - Pass
+   * - ``smie_optable_pipe``
+     - 3
+     - Defaults
+     - 540,552
+     - 991,558
+     - 171
      - Pass
    * - ``smie_optable_pipe``
      - 1
      - ``FWD_MERGE=false``
-     - 17,227
-     - 17,741
-     - 0
+     - 65,655
+     - 90,475
+     - 3
      - Fail, case P1
    * - ``smie_optable_pipe``
      - 1
-     - ``FWD_CPL=false``
-     - 3,820,804
-     - 6,461,516
-     - 297
-     - Fail (liveness), case P2
-   * - ``smie_optable_pipe``
-     - 1
-     - ``FWD_PICK=false``
-     - 3,716,064
-     - 6,321,876
-     - 213
-     - Fail (liveness), case P3
-   * - ``smie_optable_pipe``
-     - 1
      - ``DRAIN_WAIT=0``
-     - 17,194
-     - 17,776
-     - 1
+     - 46,155
+     - 66,648
+     - 3
      - Fail, case P4
    * - ``smie_optable_pipe``
      - 1
      - ``FWD_POP=false``
-     - 10,070
-     - 10,441
-     - 1
+     - 42,847
+     - 64,450
+     - 2
      - Fail, case P7
    * - ``smie_optable_pipe``
      - 1
      - ``ID_QUEUED_CHECK=false``
-     - 6,482
-     - 6,538
-     - 0
+     - 33,112
+     - 43,677
+     - 1
      - Fail, case P8
    * - ``smie_optable_pipe``
      - 1
+     - ``FWD_CPL=false``
+     - 1,014,090
+     - 2,235,029
+     - 205
+     - Fail (liveness), case P2
+   * - ``smie_optable_pipe``
+     - 1
+     - ``FWD_PICK=false``
+     - 990,540
+     - 2,199,107
+     - 189
+     - Fail (liveness), case P3
+   * - ``smie_optable_pipe``
+     - 1
      - ``ID_APPEND_RELEASE=false``
-     - 3,629,436
-     - 6,192,644
-     - 243
+     - 967,116
+     - 2,157,121
+     - 153
      - Pass
 
 Scenario 4 passes with the rules of the design. It failed with the release query of the earlier RTL,
@@ -436,9 +491,8 @@ which left out the search's request register (case M7), and with the earlier per
 M8). Both were fixed in the RTL and are kept as rule-removal runs. Every rule-removal run fails except
 ``ID_APPEND_RELEASE=false``, which keeps the ID order by holding a same-list successor until its
 predecessor's pick. The first assertion that a failing run hits can differ from run to run (the
-``FWD_MERGE`` run stops at either the same-line or the same-ID grant check). Scenario 1 of the
-pipeline model and the ``FWD_CPL``, ``FWD_PICK`` and ``ID_APPEND_RELEASE`` runs are the closest to the
-five-minute limit. The ``FWD_CPL`` run took 228 and 297 seconds in two runs under the same load.
+``FWD_MERGE`` run stops at either the same-line or the same-ID grant check). About half of the time of
+each pipeline scenario is the liveness check.
 
 Counterexamples and directed tests
 ----------------------------------
