@@ -547,9 +547,9 @@ When the list picked in g0 is the list popped by g1 in the same cycle, g0 takes
 arbiter picks a list in two consecutive cycles only when its count was at least
 two, so that entry is already linked. An entry appended to a list is in
 ``pick_q`` four cycles after its append at the earliest (a0, a1, a2), a request
-that arrives ready is in ``pick_q`` six cycles after its arrival, and a
-same-ID successor in another list is in ``pick_q`` no earlier than eight cycles
-after its predecessor.
+that arrives ready is in ``pick_q`` six cycles after the op table takes it
+(eight after its arrival at a port), and a same-ID successor in another list is
+in ``pick_q`` no earlier than eight cycles after its predecessor.
 
 MAC pipeline
 ~~~~~~~~~~~~

@@ -318,9 +318,10 @@ Where requests meet
      - Returns the unchanged corrupted line with SLVERR and poison.
    * - Refused operation (slot unbound, without a key, or being released)
      - Still waits for its same-line predecessor and its same-ID predecessor,
-       then is answered with SLVERR without a memory access. It skips the cap,
-       credit and MAC-slot conditions and takes one slot of its port's weighted
-       share, so refusals of one port never hold back the grants of another.
+       a refused one only until its own refusal, then is answered with SLVERR
+       without a memory access. It skips the cap, credit and MAC-slot
+       conditions and takes one slot of its port's weighted share, so refusals
+       of one port never hold back the grants of another.
        Later same-line requests wait for it, and a later read cannot overtake
        an earlier write.
    * - ``key_load`` with traffic of the slot in flight
@@ -337,9 +338,12 @@ Where requests meet
    * - ``slot_release`` with traffic of the slot in flight
      - Operations granted before the release finish normally (a read through
        its R handshake). Operations of the slot not yet granted are answered
-       with SLVERR. An operation merged after the release began is marked
-       refused and stays refused, also if the slot is bound again before it is
-       granted. The release waits for the operations merged before it and for
+       with SLVERR. A request that arrives while the release is in progress is
+       refused when it is merged before completion, also if the slot is bound
+       again before its grant. It can wait for its merge behind older
+       arrivals, and one merged after completion carries no refused mark, so
+       any such request may be served under a binding made after the release.
+       The release waits for the operations merged before it and for
        the init lines, scrub reads, raw reads and write-backs of the slot issued
        before the release took effect. It does not wait for upstream requests
        merged after the release began, so a master that keeps using the
@@ -357,9 +361,12 @@ Where requests meet
        granted read waits only for older same-ID reads of its port, which the
        same-ID rule has granted before it.
    * - Requests near the start of a ``key_load`` or ``slot_release``
-     - The command takes effect a few cycles after its CMD write. An operation
-       that arrives between the CMD write and completion of the command can fall
-       on either side of it, and the testbench accepts both.
+     - No operation of the slot is granted under the old key or binding later
+       than six cycles after the CMD write, and a request is granted no earlier
+       than ten cycles after it arrives. A request that arrives three cycles
+       before the CMD write or later is therefore always ordered after the
+       command. An earlier one that is not yet granted can fall on either side,
+       and the testbench accepts both.
    * - Init line beside upstream traffic to the same line
      - Ordered by arrival like any two writes. An upstream request that arrives
        before the CMD write of ``init_range`` is ordered before the job's line,
@@ -426,19 +433,19 @@ quantum per round. Grants are metered so that the MAC pipeline is offered at
 most one line per cycle on average. Any operation may be granted while one MAC
 slot is free, and its full cost is charged at the grant, so a partial write is
 not starved by single-slot operations. Requests of one port, slot and class
-(read, full write or partial write) can be granted in consecutive cycles, so a
-single port and slot can reach the full line rate, and so can a stream of
-same-ID requests of one port, slot and class. A request whose same-ID
-predecessor is of another slot or class is granted no earlier than eight cycles
-after that predecessor's grant. A refusal is charged one MAC slot to its port in
-the deficit round robin, although it uses none. The caps ``max_rd`` and
-``max_wr`` limit the operations of one slot that are granted and not yet
-answered upstream. A read counts from its grant to its R handshake, and a write
-from its grant to its B handshake. Maintenance operations are not capped. A new
-weight or cap applies to grants made after its command completes, and a cap is
-compared with the outstanding count at every grant. A cap lowered below the
-number of outstanding operations holds new grants of the slot until enough are
-answered.
+(read, full write or partial write) can be granted in consecutive cycles, also
+when they carry the same ID, so a single port, slot or ID stream is held back
+only by its trackers (32 reads and 16 writes, each held for its round trip). A
+request whose same-ID predecessor is of another slot or class is granted no
+earlier than eight cycles after that predecessor's grant. A refusal is charged
+one MAC slot to its port in the deficit round robin, although it uses none.
+The caps ``max_rd`` and ``max_wr`` limit the operations of one slot that are
+granted and not yet answered upstream. A read counts from its grant to its R
+handshake, and a write from its grant to its B handshake. Maintenance
+operations are not capped. A new weight or cap applies to grants made after its
+command completes, and a cap is compared with the outstanding count at every
+grant. A cap lowered below the number of outstanding operations holds new
+grants of the slot until enough are answered.
 
 The weighted share of a port is computed over a window of 10,000 cycles. The
 MAC pipeline offers one MAC slot per cycle, and in each cycle that slot is
@@ -452,8 +459,12 @@ waiting. The share of port p is therefore
 the sum over the cycles of the window in which p is backlogged of
 w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
 receives the MAC use of its normal grants in the window, and a refusal counts
-nothing. Every port except the one flooding the engine must receive at least
-90% of its share in every window of 10,000 cycles. With port weights
+nothing. A grant is not visible at the ports. With nothing else waiting, a read
+or partial write appears on the downstream AR channel 12 cycles after its
+grant, a full write on the AW channel 39 cycles after it, and the response to a
+refusal 3 cycles after it. Under load these delays only grow. Every port except
+the one flooding the engine must receive at least 90% of its share in every
+window of 10,000 cycles. With port weights
 {1, 1, 2, 1}, the maintenance weight at its reset value of 1 and all five
 sources backlogged throughout, port 2 is owed 2/6 of a MAC slot per cycle,
 3,333 in the window, and must receive at least 3,000. With the maintenance
@@ -761,8 +772,10 @@ BAD_ARG     Weight or a cap is zero
 BUSY        The slot is being released
 ==========  ==================================================================
 
-On the host page, a slot that is being released gives BUSY whatever domain
-``ARG_DOMAIN`` names.
+The checks are made in the order host page (NOT_OWNER), zero weight or cap
+(BAD_ARG), release in progress (BUSY) and slot bound to another domain
+(NOT_OWNER), so on the host page a slot that is being released gives BUSY
+whatever domain ``ARG_DOMAIN`` names.
 
 slot_release
 ~~~~~~~~~~~~
@@ -854,7 +867,8 @@ KEY_LOAD written then is dropped like any command written while BUSY.
 
 A ``slot_release`` of the job's slot stops the job, and so does one of the slot
 of a job still waiting for its turn. No line is issued after the release is
-seen, lines already issued are written or refused, and the command completes
+seen, and no line is granted later than six cycles after the CMD write of the
+release. Lines already issued are written or refused, and the command completes
 with NOT_BOUND when all of them have ended. Lines written before the release
 keep their zero data and tags.
 
@@ -945,11 +959,13 @@ other check. Otherwise the checks are made in the order of the status table,
 and the slot need not have a key.
 
 The interval is counted from the cycle in which the maintenance source takes a
-scrub read. A read that waits for the maintenance source, for a region, or for
-the limit of eight scrub reads in flight delays the later ones, and no read is
-made up afterwards. An interval of 0 acts as 1. The first read follows
-``SCRUB_INTERVAL`` cycles after ENABLE is set. Clearing ENABLE stops new reads,
-and a read already presented to the maintenance source is still performed.
+scrub read, and the read appears on the downstream AR channel 21 cycles later
+when nothing else waits. A read that waits for the maintenance source, for a
+region, or for the limit of eight scrub reads in flight delays the later ones,
+and no read is made up afterwards. An interval of 0 acts as 1. The first read
+follows ``SCRUB_INTERVAL`` cycles after ENABLE is set. Clearing ENABLE stops new
+reads, and a read already presented to the maintenance source is still
+performed.
 
 A scrub read is a read of the slot with the rules of `Operations`_ and
 `Ordering`_, so it waits behind a pending write of its line. It takes part in
