@@ -296,6 +296,32 @@ fails when the figure misses it.
      - Rate of the other lines of a port with a hot line, over their rate
        without it
      - At least 0.80
+   * - ``top_rate_one_class``
+     - Downstream lines per cycle over 5,000 cycles with reads alone, and again
+       with full writes alone, four ports
+     - At least 0.98 for each class
+   * - ``top_rate_weights``
+     - Lowest ratio of received to owed MAC slots of every port over every
+       window of 10,000 cycles, reads alone, port weights 1, 1, 1, 4 and then
+       drawn from 1 to 4
+     - At least 0.90
+   * - ``top_refusal_flood``
+     - Fewest lines of port 2 (weight 2) in a window of 10,000 cycles while
+       every read of port 0 is refused, and the lowest ratio of ports 1 and 3
+     - At least 3,600 (0.36 per cycle), and at least 0.90
+   * - ``top_maint_weight``
+     - Init lines per cycle of an ``init_range`` of 1,500 lines at maintenance
+       weight 4 while the four ports are busy
+     - At least 0.45
+   * - ``top_refusal_share``
+     - Ratio of the MAC slots received by the writes of a port to the share
+       that its refusals leave them, over 3,000 cycles
+     - At least 0.90
+   * - ``top_cap_return``
+     - Lowest ratio of received to owed MAC slots of a port under a read cap
+       of 4, owed only while it has room under the cap, over every window of
+       10,000 cycles
+     - At least 0.90
 
 Throughput
 ~~~~~~~~~~
@@ -610,6 +636,114 @@ Requests to different lines are performed in any order and the hot writes
 share no ID with them, so the waiting hot writes may hold only two of the port's
 16 write trackers and none of its read trackers. The other lines thus keep
 14/16 of the write trackers, and 0.80 leaves room below that 0.875.
+
+Line rate and shares at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of this section measure at the ports only, without the grant
+monitor. Each port uses one slot of its own, bound with a key, and keeps a set
+number of requests waiting at its address channels, each on a line that no
+other request uses, with IDs rotating over eight unless stated. Slot caps are
+255 unless stated, so that only the trackers and the arbiter hold a port back.
+The memory answers each transfer after a latency drawn uniformly from the
+range given for the test, in any order, with AR, AW and W always ready, and the
+upstream masters always take their responses.
+
+The shares follow the definition of the interface specification, with every
+quantity taken from the handshakes as below. Each test starts by sending one
+request of every kind that it uses alone on the idle engine, and the delay from
+its arrival to its first handshake is its lone delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Quantity
+     - Measure
+   * - Arrival
+     - The AR handshake of a read, and for a write the later of its AW and
+       last W handshakes
+   * - First handshake
+     - The downstream AR of a read or partial write, the downstream AW of a
+       full write and the upstream R or B of a refusal, matched by line
+   * - Grant
+     - The first handshake less the lone delay of its kind less seven cycles.
+       A lone request is thus taken as granted seven cycles after its
+       arrival, the pipeline allowance of the specification, and the delay
+       from grant to first handshake is taken as fixed
+   * - Backlogged
+     - The port has a request that arrived at least seven cycles earlier and
+       is not yet granted, and for a capped slot it has room under the cap.
+       No line is used twice, so no request waits for a same-line
+       predecessor, and the oldest such request of an ID has no ungranted
+       same-ID predecessor. A port with only refusals waiting is backlogged
+   * - Room under the cap
+     - Fewer reads of the slot granted before the cycle and not past their R
+       handshake than ``max_rd``. A read counts up to and including the cycle
+       of its R handshake
+   * - Owed
+     - In every cycle, w_p divided by the sum of the weights of the
+       backlogged ports. The maintenance source is idle in these tests
+   * - Received
+     - The MAC use of every grant in its grant cycle, one for a read or full
+       write, two for a partial write and none for a refusal
+
+Where a run is shorter than 10,000 cycles it is taken as one window.
+
+``top_rate_one_class`` binds slots 1 to 4 to domains 0 to 3 with weight 1 and
+uses them on ports 0 to 3 at weight 1, with a memory latency of 4 to 8 cycles.
+Each port keeps three reads waiting, and after 500 cycles the downstream ARs of
+the next 5,000 cycles are counted. The run is repeated with three full writes
+waiting on each port, counting the downstream AWs. Each class must reach 0.98
+lines per cycle.
+
+``top_rate_weights`` uses the same slots and latency with reads alone. It runs
+20,000 cycles after 1,000 cycles of warm-up with the port weights 1, 1, 1 and 4,
+and again with weights drawn from 1 to 4 by the seed. Every port must receive
+at least 0.90 of its share in each of the 10,001 windows of both runs.
+
+``top_refusal_flood`` sets the port weights to 1, 1, 2 and 1 and leaves the
+maintenance source idle at weight 1. Slots 6, 7 and 8 are bound to domains 1 to
+3 and used by ports 1 to 3, and port 0 reads slot 60, which is unbound, so that
+all its reads are refused. Each port keeps three reads waiting, the memory
+latency is 8 to 16 cycles, and 24,000 cycles are recorded after 1,000 cycles of
+warm-up. All four ports are backlogged, so port 2 is owed 0.40 of a MAC slot
+per cycle, as in the example of the specification, and it must receive at
+least 3,600 lines in every window. Ports 1 and 3 must receive at least 0.90 of
+their shares.
+
+``top_maint_weight`` binds slots 50 to 53 to domains 1 to 4 with weight 1 and
+the testbench's default caps (24 reads, 12 writes) and uses them on ports 0 to
+3, binds slot 54 to domain 5 with a key, and sets the maintenance weight to 4.
+The memory latency is 8 to 16 cycles. Port 0 keeps three partial writes
+waiting, and ports 1 to 3 three reads each. After 1,000 cycles domain 5 runs an
+``init_range`` of 1,500 lines on slot 54. The four ports at weight 1 leave the
+maintenance source 4/8 of a MAC slot per cycle, and the job must reach 0.45
+lines per cycle from its CMD write to the read that sees BUSY clear. Every
+init line is checked as in the other initializer tests.
+
+``top_refusal_share`` binds slot 12 to domain 1 with weight 4 and leaves slot 61
+unbound. Port 0 keeps three reads of slot 61 on ID 1 and two full writes of
+slot 12 on ID 2 waiting, and ports 1 to 3 three reads each of slots 13 to 15
+(domains 2 to 4, weight 1). The memory latency is 8 to 16 cycles, and the
+3,000 cycles from the first request are one window. The four ports have weight
+1 and are backlogged, so port 0 is owed a quarter of a MAC slot per cycle.
+The specification gives an unbound slot no weight, and the test counts the
+refusals as a slot of weight 1, the lowest weight of a bound slot, beside slot
+12. The writes are therefore owed 4/5 of port 0's share, 0.20 of a MAC slot per
+cycle, while both are backlogged, and all of it while only the writes are.
+They must receive at least 0.90 of that.
+
+``top_cap_return`` binds slots 20 to 23 to domains 1 to 4 and uses them on
+ports 0 to 3 at weight 1, with a read cap of 4 on slot 21. Port 0 keeps three
+partial writes waiting and ports 1 to 3 three reads each, with a memory
+latency of 8 to 16 cycles, and 20,000 cycles are recorded after 1,000 cycles of
+warm-up. Port 1 always has reads waiting, so it is backlogged exactly while it
+has room under its cap. It must receive at least 0.90 of its share in every
+window. The cap counts from the grant, which the ports do not show, so the
+figure rests on the placement of the grants above. A design whose lone read is
+granted earlier than seven cycles after its arrival is charged the difference
+as room at every return.
 
 Correction search
 -----------------

@@ -36,7 +36,9 @@ DV_TESTS := model_vectors:1 \
   top_reg_map:170 top_page_isolation:171 top_reset_state:172 top_keyload_queued:173 \
   top_dn_resp_codes:174 top_search_stale_sources:175 top_refuse_mark:176 \
   top_axi_bursts:190 top_axi_fields:191 top_axi_trackers:192 top_axi_id_order:193 \
-  top_axi_backpressure:194 top_search_lanes:195 top_key_staging:196
+  top_axi_backpressure:194 top_search_lanes:195 top_key_staging:196 \
+  top_rate_one_class:302 top_rate_weights:303 top_refusal_flood:304 top_maint_weight:305 \
+  top_refusal_share:301 top_cap_return:306
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
@@ -100,7 +102,7 @@ DV_KNOWN := dv/known_issues.txt
 DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_time_wrap top_init_rate \
   top_drops_saturate \
   top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness \
-  top_fairness_debt top_hot_line
+  top_fairness_debt top_hot_line top_rate_weights top_refusal_flood top_cap_return
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
 

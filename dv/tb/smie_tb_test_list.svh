@@ -124,6 +124,30 @@ class smie_tests;
         smie_fairness_debt_test t = new(name);
         return t;
       end
+      "top_rate_one_class": begin
+        smie_rate_one_class_test t = new(name);
+        return t;
+      end
+      "top_rate_weights": begin
+        smie_rate_weights_test t = new(name);
+        return t;
+      end
+      "top_refusal_flood": begin
+        smie_refusal_flood_test t = new(name);
+        return t;
+      end
+      "top_maint_weight": begin
+        smie_maint_weight_test t = new(name);
+        return t;
+      end
+      "top_refusal_share": begin
+        smie_refusal_share_test t = new(name);
+        return t;
+      end
+      "top_cap_return": begin
+        smie_cap_return_test t = new(name);
+        return t;
+      end
       "top_model_m1": begin
         smie_model_m1_test t = new(name);
         return t;

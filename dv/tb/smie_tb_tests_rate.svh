@@ -1,0 +1,732 @@
+// an upstream request, with its grant placed from the first handshake it causes
+class smie_rate_op;
+  int              port;
+  int              kind;
+  int              cost;
+  int              id;
+  bit              is_write;
+  smie_line_addr_t line;
+  longint          arrival;
+  longint          first     = -1;
+  longint          answer    = -1;
+  longint          grant     = -1;
+endclass
+
+// weighted shares of the ports per cycle, taken from the upstream and downstream handshakes
+class smie_rate_meter;
+  localparam int READ = 0;
+  localparam int WRITE = 1;
+  localparam int PARTIAL = 2;
+  localparam int REFUSED = 3;
+  localparam longint FAR = longint'(1) << 60;
+
+  smie_env         env;
+  int              weights      [4]   = '{1, 1, 1, 1};
+  int              caps         [4]   = '{0, 0, 0, 0};
+  int              window             = 10000;
+  int              ready_delay        = 7;
+  int              lag          [4]   = '{0, 0, 0, 0};
+  int              quickest     [4]   = '{-1, -1, -1, -1};
+  bit              recording;
+  smie_rate_op     ops          [$];
+  smie_rate_op     open         [4][2][int][$];
+  smie_rate_op     by_line      [smie_line_addr_t];
+  int              unmatched;
+
+  longint          first_cycle;
+  int              span;
+  bit              normal_ready [4][];
+  bit              refusal_ready[4][];
+  bit              room         [4][];
+  int              got          [4][];
+  int              refused_got  [4][];
+
+  function new(smie_env environment);
+    env = environment;
+  endfunction
+
+  function void arrive(smie_sb_txn t);
+    smie_rate_op op;
+    if (!recording) return;
+    op = new();
+    op.port = t.port;
+    op.is_write = t.is_write;
+    op.id = int'(t.id);
+    op.line = t.line;
+    op.arrival = t.arrival_cycle;
+    if (t.len != 0 || t.exp.refused) op.kind = REFUSED;
+    else if (!t.is_write) op.kind = READ;
+    else if (t.strb != '1) op.kind = PARTIAL;
+    else op.kind = WRITE;
+    op.cost = op.kind == REFUSED ? 0 : (op.kind == PARTIAL ? 2 : 1);
+    ops.push_back(op);
+    open[t.port][t.is_write][op.id].push_back(op);
+    if (op.kind != REFUSED) by_line[op.line] = op;
+  endfunction
+
+  function void answered(int port, bit is_write, int id);
+    if (!open[port][is_write].exists(id) || open[port][is_write][id].size() == 0) return;
+    open[port][is_write][id][0].answer = env.ctl.cycle;
+    void'(open[port][is_write][id].pop_front());
+  endfunction
+
+  task monitor();
+    forever begin
+      @(negedge env.ctl.clk);
+      if (env.ctl.rst_n !== 1'b1 || !recording) continue;
+      for (int p = 0; p < 4; p++) begin
+        if (env.up_vif[p].rvalid === 1'b1 && env.up_vif[p].rready === 1'b1 &&
+            env.up_vif[p].rlast === 1'b1)
+          answered(p, 1'b0, int'(env.up_vif[p].rid));
+        if (env.up_vif[p].bvalid === 1'b1 && env.up_vif[p].bready === 1'b1)
+          answered(p, 1'b1, int'(env.up_vif[p].bid));
+      end
+    end
+  endtask
+
+  function void clear();
+    ops.delete();
+    by_line.delete();
+    for (int p = 0; p < 4; p++) begin
+      open[p][0].delete();
+      open[p][1].delete();
+    end
+  endfunction
+
+  function void take_first(smie_ddr_op transfer);
+    smie_rate_op op;
+    if (!by_line.exists(transfer.line)) return;
+    op = by_line[transfer.line];
+    if (transfer.start_cycle < op.arrival) return;
+    if (op.first < 0 || transfer.start_cycle < op.first) op.first = transfer.start_cycle;
+  endfunction
+
+  // The first handshake of a request is its downstream AR (read, partial write), its downstream
+  // AW (full write) or its upstream answer (refusal). A lone request on the idle engine is taken
+  // as granted seven cycles after its arrival, so every grant lies that handshake's lone delay
+  // less seven before it.
+  function void match();
+    foreach (env.ddr.rd_trace[i]) take_first(env.ddr.rd_trace[i]);
+    foreach (env.ddr.wr_trace[i]) take_first(env.ddr.wr_trace[i]);
+    unmatched = 0;
+    foreach (ops[n]) begin
+      if (ops[n].kind == REFUSED) ops[n].first = ops[n].answer;
+      if (ops[n].first < 0) unmatched++;
+      ops[n].grant = ops[n].first < 0 ? FAR : ops[n].first - longint'(lag[ops[n].kind]);
+    end
+  endfunction
+
+  function void calibrated(int kind);
+    if (ops.size() != 1 || ops[0].first < 0) begin
+      env.error($sformatf("calibration of request kind %0d: %0d requests, first handshake %0d",
+                          kind, ops.size(), ops.size() > 0 ? ops[0].first : -1));
+      return;
+    end
+    quickest[kind] = int'(ops[0].first - ops[0].arrival);
+    lag[kind] = quickest[kind] > ready_delay ? quickest[kind] - ready_delay : 0;
+  endfunction
+
+  // a span of cycles clipped to the record, as indices
+  function bit clip(longint lo, longint hi, output int first, output int last);
+    if (lo < first_cycle) lo = first_cycle;
+    if (hi > first_cycle + span) hi = first_cycle + span;
+    first = int'(lo - first_cycle);
+    last = int'(hi - first_cycle);
+    return lo < hi;
+  endfunction
+
+  function void analyse(longint from, longint to);
+    int pending[4][];
+    int refusing[4][];
+    int outstanding[4][];
+    match();
+    first_cycle = from;
+    span = int'(to - from);
+    for (int p = 0; p < 4; p++) begin
+      pending[p] = new[span + 1];
+      refusing[p] = new[span + 1];
+      outstanding[p] = new[span + 1];
+      normal_ready[p] = new[span];
+      refusal_ready[p] = new[span];
+      room[p] = new[span];
+      got[p] = new[span];
+      refused_got[p] = new[span];
+    end
+
+    foreach (ops[n]) begin
+      smie_rate_op op = ops[n];
+      longint due = op.arrival + longint'(ready_delay);
+      int lo, hi;
+      if (clip(due, op.grant, lo, hi)) begin
+        if (op.kind == REFUSED) begin
+          refusing[op.port][lo]++;
+          refusing[op.port][hi]--;
+        end else begin
+          pending[op.port][lo]++;
+          pending[op.port][hi]--;
+        end
+      end
+      if (op.kind != REFUSED && !op.is_write &&
+          clip(op.grant + 1, op.answer < 0 ? FAR : op.answer + 1, lo, hi)) begin
+        outstanding[op.port][lo]++;
+        outstanding[op.port][hi]--;
+      end
+      if (op.grant >= from && op.grant < to) begin
+        if (op.kind == REFUSED) refused_got[op.port][op.grant-from]++;
+        else got[op.port][op.grant-from] += op.cost;
+      end
+    end
+
+    for (int p = 0; p < 4; p++) begin
+      int waiting = 0;
+      int busy = 0;
+      int refusals = 0;
+      for (int i = 0; i < span; i++) begin
+        waiting += pending[p][i];
+        refusals += refusing[p][i];
+        busy += outstanding[p][i];
+        room[p][i] = caps[p] == 0 || busy < caps[p];
+        normal_ready[p][i] = waiting > 0 && room[p][i];
+        refusal_ready[p][i] = refusals > 0;
+      end
+    end
+  endfunction
+
+  function bit ready(int p, int i);
+    return normal_ready[p][i] || refusal_ready[p][i];
+  endfunction
+
+  // MAC slots owed to port p in cycle i, or to its normal requests alone, whose slot of weight
+  // slot_weight shares the port's grants with refusals of weight refusal_weight
+  function real owed_at(int p, int i, bit normal_only = 1'b0, int slot_weight = 1,
+                        int refusal_weight = 0);
+    int total = 0;
+    real share;
+    if (!ready(p, i)) return 0.0;
+    for (int q = 0; q < 4; q++) if (ready(q, i)) total += weights[q];
+    share = real'(weights[p]) / real'(total);
+    if (!normal_only) return share;
+    if (!normal_ready[p][i]) return 0.0;
+    if (refusal_ready[p][i])
+      share = share * real'(slot_weight) / real'(slot_weight + refusal_weight);
+    return share;
+  endfunction
+
+  function int ready_cycles(int p, bit normal_only = 1'b0);
+    int n = 0;
+    for (int i = 0; i < span; i++) if (normal_only ? normal_ready[p][i] : ready(p, i)) n++;
+    return n;
+  endfunction
+
+  function int received(int p, int from_index, int length);
+    int n = 0;
+    for (int i = from_index; i < from_index + length; i++) n += got[p][i];
+    return n;
+  endfunction
+
+  function int refused_in(int p, int from_index, int length);
+    int n = 0;
+    for (int i = from_index; i < from_index + length; i++) n += refused_got[p][i];
+    return n;
+  endfunction
+
+  // lowest ratio of received to owed over every window, a run shorter than a window being one
+  function real lowest(int p, output int at, output real owed_low, output int got_low,
+                       input bit normal_only = 1'b0, input int slot_weight = 1,
+                       input int refusal_weight = 0);
+    int length = window < span ? window : span;
+    real owed_sum[] = new[span + 1];
+    int got_sum[] = new[span + 1];
+    real low = 1.0e9;
+    owed_sum[0] = 0.0;
+    got_sum[0] = 0;
+    for (int i = 0; i < span; i++) begin
+      owed_sum[i+1] = owed_sum[i] + owed_at(p, i, normal_only, slot_weight, refusal_weight);
+      got_sum[i+1] = got_sum[i] + got[p][i];
+    end
+    at = 0;
+    owed_low = 0.0;
+    got_low = 0;
+    for (int a = 0; a + length <= span; a++) begin
+      real due = owed_sum[a+length] - owed_sum[a];
+      int seen = got_sum[a+length] - got_sum[a];
+      if (due > 0.0 && real'(seen) / due < low) begin
+        low = real'(seen) / due;
+        at = a;
+        owed_low = due;
+        got_low = seen;
+      end
+    end
+    if (low == 1.0e9) env.error($sformatf("port %0d was owed nothing in any window", p));
+    return low;
+  endfunction
+
+  // fewest MAC slots received by port p in any window
+  function int fewest(int p, output int at);
+    int length = window < span ? window : span;
+    int seen = received(p, 0, length);
+    int low = seen;
+    at = 0;
+    for (int a = 1; a + length <= span; a++) begin
+      seen += got[p][a+length-1] - got[p][a-1];
+      if (seen < low) begin
+        low = seen;
+        at = a;
+      end
+    end
+    return low;
+  endfunction
+endclass
+
+class smie_rate_hook extends smie_sb_hook;
+  smie_rate_meter meter;
+
+  function void arrived(smie_sb_txn t);
+    meter.arrive(t);
+  endfunction
+endclass
+
+// ports kept busy with requests of one slot each, on fresh lines
+class smie_rate_test extends smie_maint_test;
+  smie_rate_meter meter;
+  int             read_slot  [4];
+  int             read_count [4];
+  int             write_slot [4];
+  int             write_count[4];
+  bit             partial    [4];
+  int             read_id    [4]     = '{0, 0, 0, 0};
+  int             write_id   [4]     = '{0, 0, 0, 0};
+  int             id_count   [4]     = '{8, 8, 8, 8};
+  int             issued     [4];
+  longint         next_line  [64];
+  bit             supplying  [4];
+  int             warm               = 1000;
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 400000;
+  endfunction
+
+  function smie_line_addr_t fresh(int slot);
+    return wide_base(slot) | 34'(next_line[slot]++);
+  endfunction
+
+  function void latency(int low, int high);
+    env.ddr.read_latency = low;
+    env.ddr.write_latency = low;
+    env.ddr.jitter = high - low;
+    back_pressure(100, 100);
+  endfunction
+
+  function void start_meter();
+    smie_rate_hook hook = new();
+    meter = new(env);
+    hook.meter = meter;
+    env.sb.hook = hook;
+    env.ddr.trace = 1'b1;
+    fork
+      meter.monitor();
+    join_none
+  endfunction
+
+  // one request alone on the idle engine
+  task calibrate(int kind, int port, int slot);
+    smie_line_addr_t line = fresh(slot);
+    meter.clear();
+    meter.recording = 1'b1;
+    case (kind)
+      smie_rate_meter::WRITE: void'(env.write(port, slot, line, 0));
+      smie_rate_meter::PARTIAL: void'(env.write(port, slot, line, 0, 0, random_strobe()));
+      default: void'(env.read(port, slot, line, 0));
+    endcase
+    env.wait_idle();
+    meter.match();
+    meter.calibrated(kind);
+    $display("%s: request kind %0d alone, first handshake %0d cycles after arrival", name, kind,
+             meter.quickest[kind]);
+    meter.recording = 1'b0;
+    meter.clear();
+  endtask
+
+  // each port keeps its reads and writes waiting at its address channels
+  task supply(int port);
+    supplying[port] = 1'b1;
+    while (supplying[port]) begin
+      while (env.agents[port].ar_q.size() < read_count[port]) begin
+        void'(env.read(port, read_slot[port], fresh(read_slot[port]),
+                       read_id[port] + issued[port] % id_count[port]));
+        issued[port]++;
+      end
+      while (env.agents[port].aw_q.size() < write_count[port]) begin
+        void'(env.write(port, write_slot[port], fresh(write_slot[port]),
+                        write_id[port] + issued[port] % id_count[port], 0,
+                        partial[port] ? random_strobe() : '1));
+        issued[port]++;
+      end
+      env.cycles(1);
+    end
+  endtask
+
+  task start_supply();
+    for (int p = 0; p < 4; p++) begin
+      automatic int port = p;
+      fork
+        supply(port);
+      join_none
+    end
+  endtask
+
+  task stop_supply();
+    supplying = '{0, 0, 0, 0};
+    env.cycles(1);
+    for (int p = 0; p < 4; p++) env.agents[p].drop_unsent();
+  endtask
+
+  // warm up, then record span cycles, and return the first cycle recorded
+  task load(int span, output longint from);
+    meter.clear();
+    meter.recording = 1'b1;
+    start_supply();
+    env.cycles(warm);
+    from = env.ctl.cycle;
+    env.cycles(span);
+    stop_supply();
+    env.wait_idle();
+    meter.analyse(from, from + span);
+    meter.recording = 1'b0;
+    if (meter.unmatched != 0)
+      env.error($sformatf("%0d requests without a first handshake", meter.unmatched));
+  endtask
+
+  function void reads_only(int slots[4]);
+    for (int p = 0; p < 4; p++) begin
+      read_slot[p] = slots[p];
+      read_count[p] = 3;
+      write_count[p] = 0;
+    end
+  endfunction
+
+  function void writes_only(int slots[4]);
+    for (int p = 0; p < 4; p++) begin
+      write_slot[p] = slots[p];
+      write_count[p] = 3;
+      read_count[p] = 0;
+      partial[p] = 1'b0;
+    end
+  endfunction
+
+  function int transfers_in(ref smie_ddr_op trace[$], input longint from, input longint to);
+    int n = 0;
+    foreach (trace[i]) if (trace[i].start_cycle >= from && trace[i].start_cycle < to) n++;
+    return n;
+  endfunction
+
+  function void show_port(int p, string what, int at, real owed, int seen, real ratio);
+    $display("%s: port %0d weight %0d, %s %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d of %0d cycles",
+             name, p, meter.weights[p], what, ratio, at, owed, seen, meter.ready_cycles(p),
+             meter.span);
+  endfunction
+endclass
+
+class smie_rate_one_class_test extends smie_rate_test;
+  int span = 5000;
+
+  function new(string name);
+    super.new(name);
+    warm = 500;
+  endfunction
+
+  task run();
+    int slots[4] = '{1, 2, 3, 4};
+    longint from;
+    real rate[2];
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], p, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+    latency(4, 8);
+    start_meter();
+
+    // reads alone, then full writes alone
+    for (int w = 0; w < 2; w++) begin
+      int lines;
+      if (w == 0) reads_only(slots);
+      else writes_only(slots);
+      load(span, from);
+      lines = w == 0 ? transfers_in(env.ddr.rd_trace, from, from + span) :
+          transfers_in(env.ddr.wr_trace, from, from + span);
+      rate[w] = real'(lines) / real'(span);
+      for (int p = 0; p < 4; p++)
+        $display("%s: %s, port %0d received %0d lines", name,
+                 w == 0 ? string'("reads") : string'("full writes"), p,
+                 meter.received(p, 0, span));
+      $display("%s: %s alone, %0d downstream %s in %0d cycles, %0.3f lines per cycle (target at least 0.98)",
+               name, w == 0 ? string'("reads") : string'("full writes"), lines,
+               w == 0 ? string'("AR") : string'("AW"), span, rate[w]);
+    end
+    for (int w = 0; w < 2; w++)
+      if (rate[w] < 0.98)
+        env.error($sformatf("%s alone at %0.3f lines per cycle, below 0.98",
+                            w == 0 ? string'("reads") : string'("full writes"), rate[w]));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+class smie_rate_weights_test extends smie_rate_test;
+  int span = 20000;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[4] = '{1, 2, 3, 4};
+    int sets[2][4];
+    real worst = 1.0e9;
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], p, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+    latency(4, 8);
+    start_meter();
+    calibrate(smie_rate_meter::READ, 0, slots[0]);
+    reads_only(slots);
+
+    // weights 1, 1, 1, 4, then drawn from 1 to 4
+    sets[0] = '{1, 1, 1, 4};
+    for (int p = 0; p < 4; p++) sets[1][p] = 1 + $urandom_range(3);
+    for (int k = 0; k < 2; k++) begin
+      longint from;
+      int lines;
+      for (int p = 0; p < 4; p++) env.port_weight(p, sets[k][p]);
+      meter.weights = sets[k];
+      load(span, from);
+      lines = transfers_in(env.ddr.rd_trace, from, from + span);
+      $display("%s: weights %0d %0d %0d %0d, %0.3f downstream reads per cycle", name, sets[k][0],
+               sets[k][1], sets[k][2], sets[k][3], real'(lines) / real'(span));
+      for (int p = 0; p < 4; p++) begin
+        int at, seen;
+        real owed;
+        real low = meter.lowest(p, at, owed, seen);
+        show_port(p, "lowest share", at, owed, seen, low);
+        if (low < worst) worst = low;
+        if (low < 0.9)
+          env.error($sformatf("weights %0d %0d %0d %0d: port %0d got %0.3f of its weighted share in the window at +%0d, below 0.90",
+                              sets[k][0], sets[k][1], sets[k][2], sets[k][3], p, low, at));
+      end
+    end
+    $display("%s: lowest share of any port %0.3f, target at least 0.90", name, worst);
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+class smie_refusal_flood_test extends smie_rate_test;
+  int span = 24000;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[4] = '{60, 6, 7, 8};
+    int at, seen, fewest_at;
+    int fewest;
+    real owed, low;
+    real lowest = 1.0e9;
+    int lowest_port = 1;
+    longint from;
+    for (int p = 1; p < 4; p++) begin
+      env.setup_slot(slots[p], p, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+    env.port_weight(2, 2);
+    latency(8, 16);
+    start_meter();
+    meter.weights = '{1, 1, 2, 1};
+    calibrate(smie_rate_meter::READ, 1, slots[1]);
+    calibrate(smie_rate_meter::REFUSED, 0, slots[0]);
+
+    // port 0 reads only the unbound slot
+    reads_only(slots);
+    load(span, from);
+    for (int p = 0; p < 4; p++) begin
+      low = meter.lowest(p, at, owed, seen);
+      show_port(p, "lowest share", at, owed, seen, low);
+      if (p != 0 && low < lowest) begin
+        lowest = low;
+        lowest_port = p;
+      end
+      if ((p == 1 || p == 3) && low < 0.9)
+        env.error($sformatf("port %0d got %0.3f of its weighted share in the window at +%0d, below 0.90",
+                            p, low, at));
+    end
+    $display("%s: port 0 refused %0d reads in %0d cycles, the ports received %0d MAC slots",
+             name, meter.refused_in(0, 0, span), span,
+             meter.received(1, 0, span) + meter.received(2, 0, span) + meter.received(3, 0, span));
+    fewest = meter.fewest(2, fewest_at);
+    $display("%s: port 2 received at least %0d lines in every window of %0d cycles, %0.3f per cycle (window at +%0d), target at least 0.36",
+             name, fewest, meter.window, real'(fewest) / real'(meter.window), fewest_at);
+    $display("%s: lowest share of ports 1 to 3 %0.3f (port %0d)", name, lowest, lowest_port);
+    if (real'(fewest) < 0.36 * real'(meter.window))
+      env.error($sformatf("port 2 received %0d lines in the window at +%0d, below 3600", fewest,
+                          fewest_at));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+class smie_maint_weight_test extends smie_rate_test;
+  int lines = 1500;
+  int slot  = 54;
+  int page  = 5;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[4] = '{50, 51, 52, 53};
+    longint written, done, from;
+    longint answered[4];
+    real rate;
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], p + 1, 1);
+      back_wide(slots[p]);
+    end
+    env.setup_slot(slot, page, 1);
+    env.port_weight(4, 4);
+    latency(8, 16);
+    env.ddr.trace = 1'b1;
+
+    // port 0 partial writes, the others reads
+    reads_only(slots);
+    read_count[0] = 0;
+    write_slot[0] = slots[0];
+    write_count[0] = 3;
+    partial[0] = 1'b1;
+    start_supply();
+    env.cycles(warm);
+    for (int p = 0; p < 4; p++) answered[p] = env.sb.port_answers[p];
+    init_range(page, slot, region(slot, 0), lines, written, done);
+    for (int p = 0; p < 4; p++) answered[p] = env.sb.port_answers[p] - answered[p];
+    stop_supply();
+    check_job("under load", region(slot, 0), lines, written, done);
+
+    rate = done > written ? real'(lines) / real'(done - written) : 0.0;
+    for (int p = 0; p < 4; p++)
+      $display("%s: port %0d answered %0d requests during the job, %0.3f per cycle", name, p,
+               answered[p], real'(answered[p]) / real'(done - written));
+    $display("%s: maintenance weight 4, %0d init lines in %0d cycles from the CMD write to completion, %0.3f lines per cycle (owed 0.500, target at least 0.45)",
+             name, lines, done - written, rate);
+    if (rate < 0.45)
+      env.error($sformatf("init lines at %0.3f per cycle under load, below 0.45", rate));
+    finish();
+  endtask
+endclass
+
+class smie_refusal_share_test extends smie_rate_test;
+  int span         = 3000;
+  int write_weight = 4;
+
+  function new(string name);
+    super.new(name);
+    warm = 0;
+  endfunction
+
+  task run();
+    int slots[4] = '{61, 13, 14, 15};
+    int at, seen;
+    real owed, low, per_cycle;
+    longint from;
+    env.setup_slot(12, 1, write_weight, 255, 255);
+    back_wide(12);
+    for (int p = 1; p < 4; p++) begin
+      env.setup_slot(slots[p], p + 1, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+    latency(8, 16);
+    start_meter();
+    calibrate(smie_rate_meter::WRITE, 0, 12);
+    calibrate(smie_rate_meter::READ, 1, slots[1]);
+    calibrate(smie_rate_meter::REFUSED, 0, slots[0]);
+
+    // port 0 reads the unbound slot on id 1 and writes slot 12 on id 2
+    reads_only(slots);
+    read_id[0] = 1;
+    id_count[0] = 1;
+    write_slot[0] = 12;
+    write_count[0] = 2;
+    write_id[0] = 2;
+    load(span, from);
+
+    // The refusals count as one slot of weight 1 beside slot 12, so the writes are owed
+    // write_weight / (write_weight + 1) of port 0's share
+    low = meter.lowest(0, at, owed, seen, 1'b1, write_weight, 1);
+    per_cycle = owed / real'(meter.ready_cycles(0, 1'b1) > 0 ? meter.ready_cycles(0, 1'b1) : 1);
+    for (int p = 1; p < 4; p++)
+      $display("%s: port %0d received %0d MAC slots in %0d cycles", name, p,
+               meter.received(p, 0, span), span);
+    $display("%s: port 0 refused %0d reads and received %0d MAC slots of writes in %0d cycles",
+             name, meter.refused_in(0, 0, span), seen, span);
+    $display("%s: port 0 writes backlogged %0d of %0d cycles, owed %0.1f MAC slots (%0.3f per backlogged cycle), received %0d, share %0.3f, target at least 0.90",
+             name, meter.ready_cycles(0, 1'b1), span, owed, per_cycle, seen, low);
+    if (low < 0.9)
+      env.error($sformatf("port 0 writes got %0.3f of the share left by its refusals, below 0.90",
+                          low));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+class smie_cap_return_test extends smie_rate_test;
+  int span   = 20000;
+  int max_rd = 4;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int slots[4] = '{20, 21, 22, 23};
+    int at, seen;
+    int room = 0;
+    real owed, low;
+    longint from;
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], p + 1, 1, p == 1 ? max_rd : 255, 255);
+      back_wide(slots[p]);
+    end
+    latency(8, 16);
+    start_meter();
+    meter.caps[1] = max_rd;
+    calibrate(smie_rate_meter::READ, 1, slots[1]);
+    calibrate(smie_rate_meter::PARTIAL, 0, slots[0]);
+
+    // port 0 partial writes, the others reads, port 1 under its read cap
+    reads_only(slots);
+    read_count[0] = 0;
+    write_slot[0] = slots[0];
+    write_count[0] = 3;
+    partial[0] = 1'b1;
+    load(span, from);
+    for (int i = 0; i < meter.span; i++) if (meter.room[1][i]) room++;
+    for (int p = 0; p < 4; p++) begin
+      int port_at, port_seen;
+      real port_owed;
+      real port_low = meter.lowest(p, port_at, port_owed, port_seen);
+      show_port(p, "lowest share", port_at, port_owed, port_seen, port_low);
+    end
+    low = meter.lowest(1, at, owed, seen);
+    $display("%s: port 1 under a read cap of %0d had room in %0d of %0d cycles and received %0d reads",
+             name, max_rd, room, span, meter.received(1, 0, span));
+    $display("%s: port 1 lowest share over the cycles with room %0.3f (window at +%0d, owed %0.1f, received %0d), target at least 0.90",
+             name, low, at, owed, seen);
+    if (low < 0.9)
+      env.error($sformatf("port 1 got %0.3f of the share owed while it had room under its cap, below 0.90",
+                          low));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
