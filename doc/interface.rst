@@ -470,10 +470,12 @@ All pages have the same layout of 32-bit registers, and page 0, the host page,
 also holds the block-wide registers at offsets 0x800 and above. A register's
 address is ``page << 12 | offset``, and ``paddr[1:0]`` are ignored. Accesses
 complete with PREADY high in the access phase, except while the block is in
-reset or zeroization. An access to an unmapped offset completes with PSLVERR,
-reads as zero and is ignored on write. Writes to read-only registers are
-ignored. Write-only registers read as zero. The host-only registers read as zero
-from pages 1 to 7 and ignore writes there, without PSLVERR. The names below are
+reset or zeroization. A write, the W1C of ``FAULT_STATUS`` included, takes
+effect at the clock edge that ends its access phase, so the next access sees it.
+An access to an unmapped offset completes with PSLVERR, reads as zero and is
+ignored on write. Writes to read-only registers are ignored. Write-only
+registers read as zero. The host-only registers read as zero from pages 1 to 7
+and ignore writes there, without PSLVERR. The names below are
 those of ``rtl/smie_regs_pkg.sv``, and ``sw/smie_regs.h`` gives the same names
 with the prefix ``SMIE_``.
 

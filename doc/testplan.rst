@@ -1228,6 +1228,19 @@ its AW and that no port is ready in reset.
        FAULT_POP, PORT_WEIGHT, opcode 0, INIT_RANGE and CORRECT on page 3 leave
        them staged. The landed tag of a line written after each load shows
        the keys
+   * - ``top_back_to_back``
+     - Register accesses on APB with no idle cycle between them, so each read
+       is set up in the cycle after the access phase of the write before it.
+       Slot 1 of domain 1 files 18 records into 16 places, and a W1C of
+       OVERFLOW on page 1 is followed by reads of FAULT_STATUS (0x010) and
+       FAULT_DROPS (0). The queue is then popped empty, each FAULT_POP seen as
+       BUSY by the read just after CMD and its record and count read just after
+       BUSY clears, and a W1C with the queue empty clears IRQ_STATUS at once.
+       Every writable bit of pages 0 and 1 reads back just after its write, and
+       SLOT_STATUS follows ARG_SLOT. PORT_WEIGHT, SLOT_BIND and SLOT_RELEASE
+       show their effect in the read after the one that sees BUSY clear, and an
+       INIT_RANGE written just after a KEY_LOAD completes finds the key.
+       Default and minimal builds
 
 Records filed in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -130,6 +130,7 @@ module smie_faultq
     logic                head_from_dnport;
     logic [         1:0] drops;
     logic [    DROP_W:0] drops_sum;
+    logic [  DROP_W-1:0] drops_kept;
     logic                clear_hit;
 
     assign rverify_hit = rverify_accept && rverify_faultq_domain == DOMAIN_W'(domain);
@@ -200,14 +201,17 @@ module smie_faultq
     assign drops = 2'(rverify_drop && rverify_faultq_domain == DOMAIN_W'(domain))
         + 2'(dnport_drop && dnport_faultq_domain == DOMAIN_W'(domain));
     assign clear_hit = regs_faultq_clear_valid && regs_faultq_clear_domain == DOMAIN_W'(domain);
-    assign drops_sum = (clear_hit ? '0 : (DROP_W + 1)'(faultq_regs_drops[domain]))
-        + (DROP_W + 1)'(drops);
+
+    // The clear arrives late in the cycle, decoded from an APB access phase, so it selects the
+    // count only after the saturating add.
+    assign drops_sum = (DROP_W + 1)'(faultq_regs_drops[domain]) + (DROP_W + 1)'(drops);
+    assign drops_kept = drops_sum[DROP_W] ? DROP_MAX : drops_sum[DROP_W-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         faultq_regs_drops[domain] <= '0;
       end else if (clear_hit || drops != '0) begin
-        faultq_regs_drops[domain] <= drops_sum[DROP_W] ? DROP_MAX : drops_sum[DROP_W-1:0];
+        faultq_regs_drops[domain] <= clear_hit ? DROP_W'(drops) : drops_kept;
       end
     end
 

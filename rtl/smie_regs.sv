@@ -185,8 +185,6 @@ module smie_regs
   logic                                                                    pop_issue;
   logic                                                                    pop_valid_q;
   logic               [    DOMAIN_W-1:0]                                   pop_domain_q;
-  logic                                                                    clear_valid_q;
-  logic               [    DOMAIN_W-1:0]                                   clear_domain_q;
 
   // maintenance jobs, checked in the order of their command writes
   logic                                                                    job_head_valid;
@@ -624,8 +622,6 @@ module smie_regs
       local_code_q   <= STATUS_OK;
       pop_valid_q    <= 1'b0;
       pop_domain_q   <= '0;
-      clear_valid_q  <= 1'b0;
-      clear_domain_q <= '0;
     end else begin
       if (local_issue) begin
         local_active_q <= 1'b1;
@@ -639,21 +635,20 @@ module smie_regs
         local_wait_q <= local_wait_q - LOCAL_WAIT_W'(1);
       end
       pop_valid_q <= pop_issue && (faultq_regs_count[local_issue_page] != '0);
-      clear_valid_q <= reg_write && (apb_offset == REG_FAULT_STATUS)
-          && pwdata[FAULT_STATUS_OVERFLOW_SHIFT];
       if (pop_issue) begin
         pop_domain_q <= local_issue_page;
-      end
-      if (reg_write) begin
-        clear_domain_q <= apb_page;
       end
     end
   end
 
   assign regs_faultq_pop_valid    = pop_valid_q;
   assign regs_faultq_pop_domain   = pop_domain_q;
-  assign regs_faultq_clear_valid  = clear_valid_q;
-  assign regs_faultq_clear_domain = clear_domain_q;
+
+  // The next access captures its read data in its setup phase, so the OVERFLOW clear goes to the
+  // fault queue straight from the access phase of its write rather than through a register.
+  assign regs_faultq_clear_valid = reg_write && (apb_offset == REG_FAULT_STATUS)
+      && pwdata[FAULT_STATUS_OVERFLOW_SHIFT];
+  assign regs_faultq_clear_domain = apb_page;
 
   // host registers
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,3 +1,29 @@
+class smie_apb_access;
+  bit        write;
+  int        page;
+  bit [11:0] offset;
+  bit [31:0] wdata;
+
+  // a read of CMD_STATUS repeated until BUSY reads zero
+  bit        until_idle;
+
+  bit [31:0] rdata;
+  bit [31:0] first_rdata;
+  bit        slverr;
+  longint    first_cycle;
+  longint    cycle;
+  int        reads;
+
+  function new(bit is_write, int at_page, bit [11:0] at_offset, bit [31:0] data = '0,
+               bit poll = 1'b0);
+    write = is_write;
+    page = at_page;
+    offset = at_offset;
+    wdata = data;
+    until_idle = poll;
+  endfunction
+endclass
+
 class smie_apb_driver;
   virtual smie_tb_apb_if vif;
   virtual smie_tb_ctl_if ctl;
@@ -31,12 +57,50 @@ class smie_apb_driver;
   // setup phase at the next edge, access phase until pready
   task access (bit write, int page, bit [11:0] offset, bit [31:0] wdata, output bit [31:0] rdata,
                output bit slverr);
-    int waited = 0;
     lock.get();
-    rdata  = '0;
-    slverr = 1'b0;
     @(posedge vif.clk);
     #1;
+    phases(write, page, offset, wdata, rdata, slverr);
+    if (aborted) return;
+    idle();
+    lock.put();
+  endtask
+
+  // accesses with no idle cycle between them, each setup phase in the cycle after the last
+  // access phase
+  task back_to_back(smie_apb_access accesses[$]);
+    lock.get();
+    @(posedge vif.clk);
+    #1;
+    foreach (accesses[i]) begin
+      smie_apb_access a = accesses[i];
+      a.reads = 0;
+      do begin
+        phases(a.write, a.page, a.offset, a.wdata, a.rdata, a.slverr);
+        if (aborted) return;
+        if (a.reads == 0) begin
+          a.first_rdata = a.rdata;
+          a.first_cycle = done_cycle;
+        end
+        a.cycle = done_cycle;
+        a.reads++;
+      end while (a.until_idle && (a.rdata & CMD_STATUS_BUSY_MASK) != 0 && a.reads < max_poll);
+      if (a.until_idle && (a.rdata & CMD_STATUS_BUSY_MASK) != 0) begin
+        $display("ERROR apb: page %0d still busy after %0d polls", a.page, max_poll);
+        errors++;
+      end
+    end
+    idle();
+    lock.put();
+  endtask
+
+  // one access from a setup phase driven now, left in its access phase just after the edge
+  // that ends it
+  task phases(bit write, int page, bit [11:0] offset, bit [31:0] wdata, output bit [31:0] rdata,
+              output bit slverr);
+    int waited = 0;
+    rdata  = '0;
+    slverr = 1'b0;
     if (aborted || ctl.rst_n !== 1'b1) begin
       abort();
       return;
@@ -71,8 +135,6 @@ class smie_apb_driver;
     if (waited > most_wait) most_wait = waited;
     @(posedge vif.clk);
     #1;
-    idle();
-    lock.put();
   endtask
 
   function void abort();

@@ -452,6 +452,10 @@ class smie_tests;
         smie_search_lanes_test t = new(name);
         return t;
       end
+      "top_back_to_back": begin
+        smie_back_to_back_test t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -685,3 +685,263 @@ class smie_reset_state_test extends smie_reset_mid_test;
                           what, item.resp, item.poison));
   endfunction
 endclass
+
+// every register write seen by a read whose setup phase is the next cycle
+class smie_back_to_back_test extends smie_regs_test;
+  smie_apb_access chain[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function void add_write(int page, bit [11:0] offset, bit [31:0] data);
+    smie_apb_access a = new(1'b1, page, offset, data);
+    chain.push_back(a);
+  endfunction
+
+  function smie_apb_access add_read(int page, bit [11:0] offset);
+    smie_apb_access a = new(1'b0, page, offset);
+    chain.push_back(a);
+    return a;
+  endfunction
+
+  function smie_apb_access add_poll(int page);
+    smie_apb_access a = new(1'b0, page, REG_CMD_STATUS, '0, 1'b1);
+    chain.push_back(a);
+    return a;
+  endfunction
+
+  // runs the chain, and fails it unless every access phase is two cycles after the last one
+  task run_chain(string what);
+    env.apb.back_to_back(chain);
+    foreach (chain[i]) begin
+      if (chain[i].slverr)
+        env.error($sformatf("%s: PSLVERR at page %0d offset %03h", what, chain[i].page,
+                            chain[i].offset));
+      if (i > 0 && chain[i].first_cycle != chain[i-1].cycle + 2)
+        env.error($sformatf("%s: access %0d in cycle %0d, the one before in %0d", what, i,
+                            chain[i].first_cycle, chain[i-1].cycle));
+    end
+    chain.delete();
+  endtask
+
+  function void expect_data(smie_apb_access a, bit [31:0] expected, string what);
+    if (a.rdata != expected)
+      env.error($sformatf("%s: page %0d offset %03h reads %h, expected %h", what, a.page, a.offset,
+                          a.rdata, expected));
+  endfunction
+
+  // the command was seen BUSY by the read just after its write, and completed with the code
+  function void expect_command(smie_apb_access poll, int code, string what);
+    bit [31:0] busy = CMD_STATUS_BUSY_MASK | 32'(STATUS_BUSY);
+    if (poll.first_rdata != busy)
+      env.error($sformatf("%s: CMD_STATUS reads %h just after CMD, expected %h", what,
+                          poll.first_rdata, busy));
+    expect_data(poll, 32'(code), what);
+  endfunction
+
+  task check_clear(int dropped);
+    smie_apb_access status, drops;
+    add_write(1, REG_FAULT_STATUS, FAULT_STATUS_OVERFLOW_MASK);
+    status = add_read(1, REG_FAULT_STATUS);
+    drops = add_read(1, REG_FAULT_DROPS);
+    run_chain("overflow clear");
+    $display("top_back_to_back: %0d drops, FAULT_STATUS %h and FAULT_DROPS %h after the clear",
+             dropped, status.rdata, drops.rdata);
+    expect_data(status, 32'd16, "overflow clear");
+    expect_data(drops, 32'd0, "overflow clear");
+  endtask
+
+  // each pop seen in the status and record registers by the reads just after BUSY clears
+  task check_pops(int queued);
+    for (int left = queued - 1; left >= 0; left--) begin
+      smie_apb_access poll, status, info, addr_lo, addr_hi;
+      smie_fault_rec found;
+      smie_line_addr_t line;
+      add_write(1, REG_CMD, 32'(CMD_FAULT_POP));
+      poll = add_poll(1);
+      status = add_read(1, REG_FAULT_STATUS);
+      info = add_read(1, REG_FAULT_INFO);
+      addr_lo = add_read(1, REG_FAULT_ADDR_LO);
+      addr_hi = add_read(1, REG_FAULT_ADDR_HI);
+      run_chain("fault_pop");
+      expect_command(poll, int'(STATUS_OK), "fault_pop");
+      expect_data(status, FAULT_STATUS_OVERFLOW_MASK | 32'(left), "fault_pop");
+      line = {addr_hi.rdata[7:0], addr_lo.rdata[31:6]};
+      if (!info.rdata[31])
+        env.error($sformatf("fault_pop: no valid record with %0d left", left));
+      else if (!env.model.pop_match(1, line, int'(info.rdata[5:0]), int'(info.rdata[14:8]),
+                                    int'(info.rdata[18:16]), found))
+        env.error($sformatf("fault_pop: unexpected record line %0h info %h", line, info.rdata));
+    end
+  endtask
+
+  task check_irq_clear();
+    smie_apb_access enable, raised, cleared, status, drops;
+    add_write(1, REG_IRQ_ENABLE, IRQ_ENABLE_FAULT_MASK);
+    enable = add_read(1, REG_IRQ_ENABLE);
+    raised = add_read(1, REG_IRQ_STATUS);
+    add_write(1, REG_FAULT_STATUS, FAULT_STATUS_OVERFLOW_MASK);
+    cleared = add_read(1, REG_IRQ_STATUS);
+    status = add_read(1, REG_FAULT_STATUS);
+    drops = add_read(1, REG_FAULT_DROPS);
+    run_chain("interrupt clear");
+    expect_data(enable, IRQ_ENABLE_FAULT_MASK, "interrupt clear");
+    expect_data(raised, IRQ_STATUS_FAULT_MASK, "interrupt clear");
+    expect_data(cleared, 32'd0, "interrupt clear");
+    expect_data(status, 32'd0, "interrupt clear");
+    expect_data(drops, 32'd0, "interrupt clear");
+    env.cycles(2);
+    if (env.apb.vif.irq[1] !== 1'b0) env.error("irq of domain 1 still raised after the clear");
+    add_write(1, REG_IRQ_ENABLE, 32'd0);
+    enable = add_read(1, REG_IRQ_ENABLE);
+    run_chain("interrupt disable");
+    expect_data(enable, 32'd0, "interrupt disable");
+  endtask
+
+  // every writable bit toggled, each write read back at once
+  task check_writable(int page, smie_reg_entry regs[$]);
+    bit [31:0] values[int];
+    smie_apb_access reads[int];
+    for (int round = 0; round < 2; round++) begin
+      foreach (regs[i]) begin
+        if (regs[i].writable == 0) continue;
+        if (round == 0) values[i] = $urandom();
+        else values[i] = ~values[i];
+        add_write(page, regs[i].offset, values[i]);
+        reads[i] = add_read(page, regs[i].offset);
+      end
+      run_chain($sformatf("writable registers of page %0d", page));
+      foreach (regs[i])
+        if (regs[i].writable != 0)
+          expect_data(reads[i], values[i] & regs[i].writable, regs[i].name);
+    end
+  endtask
+
+  task check_slot_status();
+    smie_apb_access own, other, host;
+    add_write(1, REG_ARG_SLOT, 32'd1);
+    own = add_read(1, REG_SLOT_STATUS);
+    add_write(1, REG_ARG_SLOT, 32'd2);
+    other = add_read(1, REG_SLOT_STATUS);
+    add_write(HOST_PAGE, REG_ARG_SLOT, 32'd1);
+    host = add_read(HOST_PAGE, REG_SLOT_STATUS);
+    run_chain("SLOT_STATUS");
+    expect_data(own, 32'h101, "SLOT_STATUS of slot 1 on page 1");
+    expect_data(other, 32'd0, "SLOT_STATUS of unbound slot 2");
+    expect_data(host, 32'h101, "SLOT_STATUS of slot 1 on the host page");
+  endtask
+
+  task check_port_weight();
+    smie_apb_access port_poll, port_weight, maint_poll, maint_weight;
+    int weight = $urandom_range(2, 255);
+    int maint = $urandom_range(2, 255);
+    add_write(HOST_PAGE, REG_ARG_PORT, 32'd2);
+    add_write(HOST_PAGE, REG_ARG_WEIGHT, 32'(weight));
+    add_write(HOST_PAGE, REG_CMD, 32'(CMD_PORT_WEIGHT));
+    port_poll = add_poll(HOST_PAGE);
+    port_weight = add_read(HOST_PAGE, REG_PORT_WEIGHT_2);
+    add_write(HOST_PAGE, REG_ARG_PORT, 32'(ARG_PORT_MAINT));
+    add_write(HOST_PAGE, REG_ARG_WEIGHT, 32'(maint));
+    add_write(HOST_PAGE, REG_CMD, 32'(CMD_PORT_WEIGHT));
+    maint_poll = add_poll(HOST_PAGE);
+    maint_weight = add_read(HOST_PAGE, REG_MAINT_WEIGHT);
+    run_chain("port_weight");
+    expect_command(port_poll, int'(STATUS_OK), "port_weight of port 2");
+    expect_data(port_weight, 32'(weight), "PORT_WEIGHT_2");
+    expect_command(maint_poll, int'(STATUS_OK), "port_weight of the maintenance source");
+    expect_data(maint_weight, 32'(maint), "MAINT_WEIGHT");
+    env.port_weight(2, WEIGHT_RESET);
+    env.port_weight(ARG_PORT_MAINT, WEIGHT_RESET);
+  endtask
+
+  // a bound slot seen at once, a loaded key usable by the next command, a release seen at once
+  task check_key_commands();
+    int slot = 9;
+    int domain = 2;
+    smie_apb_access bind_poll, bound, load_poll, init_poll, release_poll, released;
+    smie_line_addr_t line = region(slot, 0);
+    smie_blk_t k1 = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    smie_blk_t k2 = smie_blk_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+
+    add_write(HOST_PAGE, REG_ARG_SLOT, 32'(slot));
+    add_write(HOST_PAGE, REG_ARG_DOMAIN, 32'(domain));
+    add_write(HOST_PAGE, REG_ARG_WEIGHT, 32'd4);
+    add_write(HOST_PAGE, REG_ARG_MAX_RD, 32'd24);
+    add_write(HOST_PAGE, REG_ARG_MAX_WR, 32'd12);
+    add_write(HOST_PAGE, REG_CMD, 32'(CMD_SLOT_BIND));
+    bind_poll = add_poll(HOST_PAGE);
+    bound = add_read(HOST_PAGE, REG_SLOT_STATUS);
+    run_chain("slot_bind");
+    expect_command(bind_poll, int'(STATUS_OK), "slot_bind");
+    expect_data(bound, 32'h201, "SLOT_STATUS after slot_bind");
+    env.model.bind_slot(slot, domain, 4, 24, 12);
+
+    add_write(domain, REG_ARG_SLOT, 32'(slot));
+    add_write(domain, REG_ARG_BASE_LO, {line[25:0], 6'b0});
+    add_write(domain, REG_ARG_BASE_HI, 32'(line[33:26]));
+    add_write(domain, REG_ARG_LINES, 32'd1);
+    for (int w = 0; w < 4; w++) begin
+      add_write(domain, REG_KEY1_0 + 12'(4 * w), k1[32*w+:32]);
+      add_write(domain, REG_KEY2_0 + 12'(4 * w), k2[32*w+:32]);
+    end
+    add_write(domain, REG_CMD, 32'(CMD_KEY_LOAD));
+    load_poll = add_poll(domain);
+    add_write(domain, REG_CMD, 32'(CMD_INIT_RANGE));
+    init_poll = add_poll(domain);
+    run_chain("key_load and init_range");
+    expect_command(load_poll, int'(STATUS_OK), "key_load");
+    expect_command(init_poll, int'(STATUS_OK), "init_range just after key_load");
+    env.model.load_key(slot, k1, k2);
+    if (init_poll.rdata == 32'(STATUS_OK)) env.model.init_line(slot, line);
+    void'(env.read(0, slot, line, 1));
+    env.wait_idle();
+
+    env.sb.fuzz_slot(slot);
+    add_write(HOST_PAGE, REG_CMD, 32'(CMD_SLOT_RELEASE));
+    release_poll = add_poll(HOST_PAGE);
+    released = add_read(HOST_PAGE, REG_SLOT_STATUS);
+    run_chain("slot_release");
+    expect_command(release_poll, int'(STATUS_OK), "slot_release");
+    expect_data(released, 32'd0, "SLOT_STATUS after slot_release");
+    env.model.release_slot(slot);
+  endtask
+
+  task run();
+    int dropped;
+    build_map();
+    env.setup_slot(1, 1);
+    make_pool(1, 20);
+    foreach (pools[1][i]) env.flip(pools[1][i], '{25 * i}, '{});
+
+    // 18 records for 16 places, nothing popped
+    for (int i = 0; i < 18; i++) void'(env.read(i % 4, 1, pools[1][i], i % 3));
+    env.wait_idle();
+    dropped = int'(env.model.drops[1]);
+    if (dropped != 2) env.error($sformatf("the model dropped %0d records, expected 2", dropped));
+    expect_reg(1, REG_FAULT_STATUS, FAULT_STATUS_OVERFLOW_MASK | 32'd16, "full queue");
+    expect_reg(1, REG_FAULT_DROPS, 32'(dropped), "drops before the clear");
+    check_clear(dropped);
+
+    // two more drops, then the queue popped empty and the overflow cleared
+    for (int i = 18; i < 20; i++) void'(env.read(i % 4, 1, pools[1][i], 0));
+    env.wait_idle();
+    expect_reg(1, REG_FAULT_DROPS, 32'(int'(env.model.drops[1]) - dropped), "drops after the clear");
+    check_pops(16);
+    check_irq_clear();
+    if (env.model.faults[1].size() != int'(env.model.drops[1]))
+      env.error($sformatf("%0d records neither popped nor dropped, expected %0d",
+                          env.model.faults[1].size(), env.model.drops[1]));
+    forget_records(1);
+
+    check_writable(1, page_regs);
+    check_writable(HOST_PAGE, page_regs);
+    check_writable(HOST_PAGE, host_regs);
+    add_write(HOST_PAGE, REG_SCRUB_CTRL, 32'd0);
+    run_chain("scrubber off");
+    check_slot_status();
+    check_port_weight();
+    check_key_commands();
+    finish();
+  endtask
+endclass

@@ -11,6 +11,9 @@ module smie_regs_chk
     input logic keystore_regs_ready,
     input logic psel,
     input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
     input logic pready,
     input logic pslverr,
     input logic regs_keystore_cmd_valid,
@@ -21,6 +24,8 @@ module smie_regs_chk
     input logic [NUM_SRCS-1:0][WEIGHT_W-1:0] regs_arb_src_weight,
     input logic regs_faultq_pop_valid,
     input logic [DOMAIN_W-1:0] regs_faultq_pop_domain,
+    input logic regs_faultq_clear_valid,
+    input logic [DOMAIN_W-1:0] regs_faultq_clear_domain,
     input logic [NUM_DOMAINS-1:0][FQ_CNT_W-1:0] faultq_regs_count,
     input logic [NUM_DOMAINS-1:0] faultq_regs_overflow,
     input logic [NUM_DOMAINS-1:0] irq,
@@ -60,6 +65,24 @@ module smie_regs_chk
 
   cov_apb_wait :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
+
+  // a W1C of OVERFLOW reaches the fault queue in its own access phase, before the next setup
+  logic clear_write;
+
+  assign clear_write = pready && pwrite && pwdata[FAULT_STATUS_OVERFLOW_SHIFT]
+      && ({paddr[PAGE_SHIFT-1:2], 2'b00} == REG_FAULT_STATUS);
+
+  a_clear_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_faultq_clear_valid == clear_write);
+
+  a_clear_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_faultq_clear_valid |-> regs_faultq_clear_domain == paddr[PAGE_SHIFT+:DOMAIN_W]);
+
+  cov_read_after_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_faultq_clear_valid ##1 psel && !penable && !pwrite);
 
   // key store command handshake, at most one command in progress per page
   a_cmd_stable :
