@@ -641,8 +641,8 @@ module smie_regs
     end
   end
 
-  assign regs_faultq_pop_valid    = pop_valid_q;
-  assign regs_faultq_pop_domain   = pop_domain_q;
+  assign regs_faultq_pop_valid = pop_valid_q;
+  assign regs_faultq_pop_domain = pop_domain_q;
 
   // The next access captures its read data in its setup phase, so the OVERFLOW clear goes to the
   // fault queue straight from the access phase of its write rather than through a register.

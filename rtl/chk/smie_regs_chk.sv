@@ -73,8 +73,7 @@ module smie_regs_chk
       && ({paddr[PAGE_SHIFT-1:2], 2'b00} == REG_FAULT_STATUS);
 
   a_clear_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    regs_faultq_clear_valid == clear_write);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_faultq_clear_valid == clear_write);
 
   a_clear_page :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -235,7 +235,7 @@ module smie_regs_tb #(
 
   task automatic apb(bit write, int page, logic [REG_OFFSET_W-1:0] offset,
                      logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                     output bit error, output int waits);
+                     output bit error, output int waits, input bit hold = 1'b0);
     longint unsigned start;
     @(negedge clk);
     psel    = 1'b1;
@@ -258,10 +258,27 @@ module smie_regs_tb #(
           });
     rdata = prdata;
     error = pslverr;
+    if (hold) return;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+  endtask
+
+  // a write, and a read set up in the cycle after its access phase
+  task automatic expect_after_write(int page, logic [REG_OFFSET_W-1:0] offset,
+                                    logic [APB_DATA_W-1:0] wdata,
+                                    logic [REG_OFFSET_W-1:0] read_offset,
+                                    logic [APB_DATA_W-1:0] expected, string what);
+    logic [APB_DATA_W-1:0] data;
+    bit error;
+    int waits;
+    apb(1'b1, page, offset, wdata, data, error, waits, 1'b1);
+    check(!error, $sformatf("%s: write pslverr", what));
+    apb(1'b0, page, read_offset, '0, data, error, waits);
+    check(!error && (data == expected), $sformatf(
+          "%s: page %0d offset %h read %h just after the write, expected %h", what, page,
+          read_offset, data, expected));
   endtask
 
   task automatic wr(int page, logic [REG_OFFSET_W-1:0] offset, logic [APB_DATA_W-1:0] data,
@@ -837,8 +854,7 @@ module smie_regs_tb #(
     expect_read(5, REG_FAULT_STATUS, 32'h110, "page 4 does not clear domain 5");
     wr(5, REG_FAULT_STATUS, 32'h0);
     expect_read(5, REG_FAULT_DROPS, 32'd3, "writing 0 keeps the drops");
-    wr(5, REG_FAULT_STATUS, 32'h100);
-    expect_read(5, REG_FAULT_STATUS, 32'h010, "overflow cleared");
+    expect_after_write(5, REG_FAULT_STATUS, 32'h100, REG_FAULT_STATUS, 32'h010, "overflow cleared");
     expect_read(5, REG_FAULT_DROPS, 32'd0, "drops cleared");
     for (int i = 0; i < FQ_DEPTH; i++) command(5, CMD_FAULT_POP, STATUS_OK, "drain domain 5");
     expect_read(5, REG_FAULT_STATUS, 32'h0, "domain 5 empty");
