@@ -255,6 +255,23 @@ must be taken in the next cycle.
        for its AW. Then port 1 holds 32 reads and 16 writes with both ready
        signals low, and the other ports finish 100 requests each, among them a
        read of the line of a write whose B port 1 holds
+   * - ``top_wready_wvalid``
+     - Ports 1 and 3 each have an accepted AW and WVALID low, with the W-beat
+       round robin in its reset state, which favours port 1. In the cycle after
+       the AW handshakes both WREADY must be high. Port 3 then raises WVALID 2 ns
+       after the edge and port 1 raises it 1 ns later, and neither WREADY may
+       change in between. Both beats must be taken at the next edge. Then 16
+       writes on port 1, and 12 on each port, have every AW taken before any W,
+       and their W beats must be taken within 16 and 48 cycles. Default and
+       minimal builds
+   * - ``top_axi_comb_paths``
+     - 150 requests per port, reads, full and partial writes and 5% bursts,
+       with AW or W delayed and 70% ready on both sides. In every cycle each
+       AXI output of the four upstream ports and the downstream port is taken
+       before and after the masters, the memory and the APB driver change
+       their inputs 1 ns after the edge. After the falling edge every AXI
+       input is changed and restored, all together and then one at a time.
+       No output may change between two edges. Default and minimal builds
 
 Targets
 -------

@@ -32,6 +32,7 @@ package smie_tb_pkg;
   `include "smie_tb_tests_corner.svh"
   `include "smie_tb_tests_protocol.svh"
   `include "smie_tb_tests_share.svh"
+  `include "smie_tb_tests_wchan.svh"
   `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */

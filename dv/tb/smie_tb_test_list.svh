@@ -444,6 +444,14 @@ class smie_tests;
         smie_axi_backpressure_test t = new(name);
         return t;
       end
+      "top_wready_wvalid": begin
+        smie_wready_wvalid_test t = new(name);
+        return t;
+      end
+      "top_axi_comb_paths": begin
+        smie_comb_paths_test t = new(name);
+        return t;
+      end
       "top_key_staging": begin
         smie_key_staging_test t = new(name);
         return t;
