@@ -28,7 +28,7 @@ Units
      - ``smie_ingress``, ``smie_ingress_rd``, ``smie_ingress_wr``,
        ``smie_ingress_order``, ``smie_ingress_rr``, ``smie_ingress_lowest``
      - AXI4 slave. Trackers, arrival queue with timestamps, burst answers, per-ID
-       response order, R and B output buffers
+       response order, W register, R and B output buffers
    * - Op table
      - ``smie_optable``, ``smie_optable_merge``, ``smie_optable_wake``,
        ``smie_optable_lists``, ``smie_list_pkg``
@@ -612,9 +612,16 @@ below one line per cycle, so these waits stay short. The budget at 90% load is
 Write path
 ~~~~~~~~~~
 
-W beats of the four ports share one write port into the write data buffer,
-round robin, one beat per cycle. The buffer is indexed by {port, write tracker},
-and a beat does not wait for room. The write-tag queue holds granted OP_WRITE,
+Each ingress places an accepted W beat of a line write in its W register
+(``ingress_wpath_wbeat_valid``), and the write path grants one register per
+cycle, round robin, into the one write port of the write data buffer. The
+ingress raises WREADY while the register is empty or granted, and the grant
+depends on the four registers alone, so no input reaches WREADY in the same
+cycle. A beat waits at most three cycles for its grant and is written in the
+cycle after it. The arrival of its write is queued at the W handshake and
+passes the merge, the arbiter and the tweak pipeline before its write tag can
+read the buffer, so the beat is always there first. The buffer is indexed by
+{port, write tracker}, and a beat does not wait for room. The write-tag queue holds granted OP_WRITE,
 OP_INIT and OP_WBACK contexts. Its head reads the buffer (an init line uses zero
 data without a read) and is offered to the MAC as a write tag.
 

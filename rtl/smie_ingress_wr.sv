@@ -95,6 +95,7 @@ module smie_ingress_wr
   logic                                         w_fire;
   logic                                         w_last;
   logic                                         w_done;
+  logic                                         wbeat_load;
 
   // arrival queue
   smie_req_t                                    arrival_req;
@@ -216,18 +217,32 @@ module smie_ingress_wr
       .count     (order_count)
   );
 
-  // burst beats are taken without the write path
+  // Burst beats are taken without the write path. A line beat goes to the port's w register when
+  // it is empty or its beat leaves in this cycle, and the write path grants from the registers of
+  // all ports, so WREADY depends on flops only.
   assign s_axi_wready = top_ingress_enable && head_valid
-                        && (head.burst || wpath_ingress_wbeat_ready);
+                        && (head.burst || !ingress_wpath_wbeat_valid || wpath_ingress_wbeat_ready);
   assign w_fire = s_axi_wvalid && s_axi_wready;
   assign w_last = (beat_q == head.len);
   assign w_done = w_fire && w_last;
+  assign wbeat_load = w_fire && !head.burst;
 
-  assign ingress_wpath_wbeat_valid = top_ingress_enable && head_valid && !head.burst
-                                     && s_axi_wvalid;
-  assign ingress_wpath_wbeat_trk = head.trk;
-  assign ingress_wpath_wbeat_data = s_axi_wdata;
-  assign ingress_wpath_wbeat_strb = s_axi_wstrb;
+  // w register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_wpath_wbeat_valid <= 1'b0;
+    end else if (wbeat_load || wpath_ingress_wbeat_ready) begin
+      ingress_wpath_wbeat_valid <= wbeat_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wbeat_load) begin
+      ingress_wpath_wbeat_trk  <= head.trk;
+      ingress_wpath_wbeat_data <= s_axi_wdata;
+      ingress_wpath_wbeat_strb <= s_axi_wstrb;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

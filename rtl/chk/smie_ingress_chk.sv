@@ -35,6 +35,11 @@ module smie_ingress_chk
     input logic                         rverify_ingress_r_valid,
     input logic                         wpath_ingress_bmac_valid,
     input logic                         wpath_ingress_bref_valid,
+    input logic                         ingress_wpath_wbeat_valid,
+    input logic        [  WR_TRK_W-1:0] ingress_wpath_wbeat_trk,
+    input logic        [    DATA_W-1:0] ingress_wpath_wbeat_data,
+    input logic        [    STRB_W-1:0] ingress_wpath_wbeat_strb,
+    input logic                         wpath_ingress_wbeat_ready,
     // only the tracker fields of the internal responses are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input smie_rsp_t                    rverify_ingress_r,
@@ -207,6 +212,22 @@ module smie_ingress_chk
   a_closed_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
     !top_ingress_enable |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
+
+  // w register
+  a_wbeat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_wpath_wbeat_valid && !wpath_ingress_wbeat_ready |=> ingress_wpath_wbeat_valid
+      && $stable(
+      {ingress_wpath_wbeat_trk, ingress_wpath_wbeat_data, ingress_wpath_wbeat_strb}
+  ));
+
+  a_wbeat_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_wr.wbeat_load |-> !ingress_wpath_wbeat_valid || wpath_ingress_wbeat_ready);
+
+  a_wbeat_live_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_wpath_wbeat_valid |-> wr_live[ingress_wpath_wbeat_trk]);
 
   a_r_has_request :
   assert property (@(posedge clk) disable iff (!rst_n)

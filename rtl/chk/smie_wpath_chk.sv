@@ -10,6 +10,7 @@ module smie_wpath_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic          [    NUM_PORTS-1:0] ingress_wpath_wbeat_valid,
+    input logic          [    NUM_PORTS-1:0][WR_TRK_W-1:0] ingress_wpath_wbeat_trk,
     input logic          [    NUM_PORTS-1:0] wpath_ingress_wbeat_ready,
     input logic                              tweak_wpath_wtag_valid,
     // the checker looks at kinds and ops only
@@ -62,6 +63,44 @@ module smie_wpath_chk
   a_wbeat_grant_has_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (wpath_ingress_wbeat_ready & ~ingress_wpath_wbeat_valid) == '0);
+
+  // A beat waiting in a port's w register is granted within one round of the ports, and it is in
+  // the buffer before its write tag or merge reads the entry.
+  logic [NUM_PORTS-1:0][PORT_W:0] wbeat_wait_q;
+  logic                           wbuf_rd_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbeat_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (ingress_wpath_wbeat_valid[p] && !wpath_ingress_wbeat_ready[p]) begin
+          wbeat_wait_q[p] <= wbeat_wait_q[p] + 1'b1;
+        end else begin
+          wbeat_wait_q[p] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wbuf_rd_waiting = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ingress_wpath_wbeat_valid[p]
+          && ({PORT_W'(p), ingress_wpath_wbeat_trk[p]} == wbuf_rd_idx)) begin
+        wbuf_rd_waiting = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wbeat_wait
+    a_wbeat_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wbeat_wait_q[p] < (PORT_W + 1)'(NUM_PORTS));
+  end
+
+  a_wbuf_read_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_rd_en |-> !wbuf_rd_waiting);
 
   // wtag fifo, its depth is the arbiter credit
   logic [WTAG_CNT_W:0] wtag_outstanding_q;
