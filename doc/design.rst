@@ -620,10 +620,11 @@ depends on the four registers alone, so no input reaches WREADY in the same
 cycle. A beat waits at most three cycles for its grant and is written in the
 cycle after it. The arrival of its write is queued at the W handshake and
 passes the merge, the arbiter and the tweak pipeline before its write tag can
-read the buffer, so the beat is always there first. The buffer is indexed by
-{port, write tracker}, and a beat does not wait for room. The write-tag queue holds granted OP_WRITE,
-OP_INIT and OP_WBACK contexts. Its head reads the buffer (an init line uses zero
-data without a read) and is offered to the MAC as a write tag.
+read the buffer, so the beat is always written first. The buffer is indexed by
+{port, write tracker}, and a beat does not wait for room. The write-tag queue
+holds granted OP_WRITE, OP_INIT and OP_WBACK contexts. Its head reads the buffer
+(an init line uses zero data without a read) and is offered to the MAC as a
+write tag.
 
 At the MAC output a line of OP_WRITE, OP_INIT or OP_WBACK, and an OP_PWRITE line
 with ``merged`` set, go to the downstream write queue, and the B of an upstream

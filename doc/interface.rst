@@ -189,12 +189,12 @@ A write is accepted at its AW handshake when the port has a free write tracker
 (16 per port). W beats are accepted only for writes whose AW has already been
 accepted, in AW order, from the cycle after that AW handshake. WREADY is driven
 from registers alone. A port takes a beat while its one-beat W register is
-empty or is emptied in that cycle, and the write path empties one register per
-cycle in round robin, so a port alone takes one beat per cycle and the four
-ports together take one beat per cycle. A write with
-all 64 strobes set is a full write. Any other strobe pattern, including all
-zero, makes a partial write, which reads the line, verifies it, replaces the
-bytes whose strobe is set and writes the line back with a new tag.
+empty or is emptied in that cycle (a burst beat in any cycle), and the write
+path empties one register per cycle in round robin, so a port alone takes one
+beat per cycle and the four ports together take one beat per cycle. A write
+with all 64 strobes set is a full write. Any other strobe pattern, including
+all zero, makes a partial write, which reads the line, verifies it, replaces
+the bytes whose strobe is set and writes the line back with a new tag.
 
 The B response of a full write is sent once the tagged line is queued for the
 memory, and that of a partial write once the merged line is queued. The line
