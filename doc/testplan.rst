@@ -56,6 +56,18 @@ the model. The tests marked so also run on the minimal build.
      - A write, two reads, a second write and a third read of each of four
        lines from different ports, with a write latency of 300 cycles, so that
        the reads wait behind the writes
+   * - ``top_order_same_cycle``
+     - A write of a fresh line on one port and a read of it on another, for
+       every ordered pair of ports, with the AR offered 0, 1, -1 and then 2
+       cycles after the AW until both arrive in one cycle. Then the same on
+       one port, a write whose AW is taken before the read's AR and its W beat
+       after it, and a write whose W beat is taken in the cycle of the read's
+       AR, each on every port alone and on ports 0 and 3, 3 and 0, 1 and 2,
+       and 2 and 1. Every attempt is checked against the arrival cycles seen
+       at the ports, apart from the model. The read returns the written data
+       when the write arrived in an earlier cycle, or in the same cycle on a
+       lower port or on the same port, and the old data otherwise. A case whose
+       timing is never reached fails. Default and minimal builds
    * - ``top_bit_flip``
      - Reads of lines with one data flip, one tag flip, two data flips, one
        data and two tag flips, and four data flips give five answers with
@@ -1288,6 +1300,10 @@ its AW and that no port is ready in reset.
      - Two ports meet on one line in consecutive cycles for 400 cycles around
        the wrap of the 16-bit arrival counter, beside hot-line traffic of four
        ports
+   * - ``top_order_hot_pool``
+     - Reads, full writes and partial writes of four ports on 16 shared lines
+       of two slots, at the full rate and in floods, with an ``init_range``
+       over six of the lines in the middle (see below)
    * - ``top_id_spacing``
      - Reads of one ID alternating between two slots reach the memory at least
        eight cycles apart, and 16 reads of one ID and slot reach it in 16
@@ -1386,6 +1402,41 @@ The testbench top copies the number of set bits of
 with the port trackers full, after the maintenance source has added its
 operations and after the masters take B, and fails when the peak is below 256.
 The netlist has no such name, so a gate-level build reads -1.
+
+Hot pool
+~~~~~~~~
+
+``top_order_hot_pool`` brings requests of one line from different ports into
+one cycle and into consecutive cycles, several per cycle, so that the op table
+merges them back to back. Slots 10 (domain 1) and 11 (domain 2) have different
+keys and share 16 preloaded lines. A line last written under the other slot
+fails its tag check, so the answer of a read shows which write came last. Even
+ports use slot 10 for three requests in four, odd ports slot 11. Of the writes
+30% are partial and 15% have their W beat held 1 to 4 cycles after the AW, and
+the IDs are drawn from 0 to 3. The memory answers after 4 to 8 cycles.
+
+For the first 3,000 cycles every port offers a read and a write in every cycle
+and every ready signal is high. The trackers then stay full on 16 lines and
+arrivals follow the answers, so the test goes on with 80 rounds in which the
+ports offer for 24 cycles, withdraw what they have not offered and wait 360
+cycles. The drained trackers then take the next flood at several requests per
+cycle. In the rounds the masters take R and B in 95% of the cycles and the
+memory is ready in 90%.
+
+After a third of the rounds an ``init_range`` of slot 10 covers six of the
+lines. The requests of those lines that arrive from just before the CMD write
+until 200 cycles after completion are not predicted at arrival. The ports
+then leave the six lines until these requests are answered, and the test
+places the init line among them as ``top_init_race`` does, replaying the tag
+checks, answers, records and merges of reads, full writes and partial writes
+for each place. The model takes the line from the first place that explains
+it, and the lines rejoin the traffic.
+
+At the end the test counts, from the arrival cycles at the ports, the pairs of
+requests to one line from two ports that arrive in one cycle and in
+consecutive cycles, and fails with fewer than 300 and 600. It prints how many
+of them pair a write with a read, the write and read pairs of one port and
+cycle, and the cycles with two and with three or more arrivals.
 
 Unit testbenches
 ----------------

@@ -38,7 +38,7 @@ DV_TESTS := model_vectors:1 \
   top_axi_bursts:190 top_axi_fields:191 top_axi_trackers:192 top_axi_id_order:193 \
   top_axi_backpressure:194 top_search_lanes:195 top_key_staging:196 \
   top_rate_one_class:302 top_rate_weights:303 top_refusal_flood:304 top_maint_weight:305 \
-  top_refusal_share:301 top_cap_return:306
+  top_refusal_share:301 top_cap_return:306 top_order_hot_pool:311 top_order_same_cycle:312
 
 # the minimal build runs the data path and maintenance command tests again
 DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial_write:64 \
@@ -48,7 +48,7 @@ DV_TESTS_MINIMAL := top_port0:61 top_random_mixed:62 top_bit_flip:63 top_partial
   top_drops_saturate:155 top_fault_same_cycle:156 top_keyload_same_drain:157 \
   top_optable_full:158 top_fault_rebind:159 \
   top_reg_map:180 top_page_isolation:181 top_reset_state:182 top_keyload_queued:183 \
-  top_dn_resp_codes:184 top_refuse_mark:185
+  top_dn_resp_codes:184 top_refuse_mark:185 top_order_same_cycle:313
 
 .PHONY: tb-build test-top
 

@@ -20,6 +20,9 @@ class smie_sb_txn;
   smie_mem_line_t          new_line;
   bit              [511:0] rdata;
   bit              [  1:0] rresp;
+  bit                      ruser;
+  bit              [  1:0] bresp;
+  bit                      done;
 
   function string show();
     return $sformatf(
@@ -251,6 +254,7 @@ class smie_scoreboard;
         port_reads[t.port]++;
       end
     end
+    t.done = 1'b1;
     open_count--;
     answered++;
     port_answers[t.port]++;
@@ -272,6 +276,7 @@ class smie_scoreboard;
     if (t.beats == 1) begin
       t.rdata = rdata;
       t.rresp = rresp;
+      t.ruser = ruser;
     end
     if (rlast != (t.beats == int'(t.len) + 1))
       error($sformatf("rlast %0d on beat %0d of %s", rlast, t.beats, t.show()));
@@ -315,6 +320,7 @@ class smie_scoreboard;
       return;
     end
     t = wr_pend[p][int'(bid)].pop_front();
+    t.bresp = bresp;
     if (!t.arrived) begin
       error($sformatf("%s: B before its data was accepted", t.show()));
       answered_one(t);

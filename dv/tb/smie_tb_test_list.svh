@@ -148,6 +148,14 @@ class smie_tests;
         smie_cap_return_test t = new(name);
         return t;
       end
+      "top_order_hot_pool": begin
+        smie_order_hot_pool_test t = new(name);
+        return t;
+      end
+      "top_order_same_cycle": begin
+        smie_order_same_cycle_test t = new(name);
+        return t;
+      end
       "top_model_m1": begin
         smie_model_m1_test t = new(name);
         return t;
