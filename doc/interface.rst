@@ -187,10 +187,14 @@ Writes
 
 A write is accepted at its AW handshake when the port has a free write tracker
 (16 per port). W beats are accepted only for writes whose AW has already been
-accepted, in AW order, at most one beat per cycle for each port. A write with
-all 64 strobes set is a full write. Any other strobe pattern, including all
-zero, makes a partial write, which reads the line, verifies it, replaces the
-bytes whose strobe is set and writes the line back with a new tag.
+accepted, in AW order, from the cycle after that AW handshake. WREADY is driven
+from registers alone. A port takes a beat while its one-beat W register is
+empty or is emptied in that cycle (a burst beat in any cycle), and the write
+path empties one register per cycle in round robin, so a port alone takes one
+beat per cycle and the four ports together take one beat per cycle. A write
+with all 64 strobes set is a full write. Any other strobe pattern, including
+all zero, makes a partial write, which reads the line, verifies it, replaces
+the bytes whose strobe is set and writes the line back with a new tag.
 
 The B response of a full write is sent once the tagged line is queued for the
 memory, and that of a partial write once the merged line is queued. The line
@@ -318,9 +322,10 @@ Where requests meet
      - Returns the unchanged corrupted line with SLVERR and poison.
    * - Refused operation (slot unbound, without a key, or being released)
      - Still waits for its same-line predecessor and its same-ID predecessor,
-       then is answered with SLVERR without a memory access. It skips the cap,
-       credit and MAC-slot conditions and takes one slot of its port's weighted
-       share, so refusals of one port never hold back the grants of another.
+       a refused one only until its own refusal, then is answered with SLVERR
+       without a memory access. It skips the cap, credit and MAC-slot
+       conditions and takes one slot of its port's weighted share, so refusals
+       of one port never hold back the grants of another.
        Later same-line requests wait for it, and a later read cannot overtake
        an earlier write.
    * - ``key_load`` with traffic of the slot in flight
@@ -337,9 +342,12 @@ Where requests meet
    * - ``slot_release`` with traffic of the slot in flight
      - Operations granted before the release finish normally (a read through
        its R handshake). Operations of the slot not yet granted are answered
-       with SLVERR. An operation merged after the release began is marked
-       refused and stays refused, also if the slot is bound again before it is
-       granted. The release waits for the operations merged before it and for
+       with SLVERR. A request that arrives while the release is in progress is
+       refused when it is merged before completion, also if the slot is bound
+       again before its grant. It can wait for its merge behind older
+       arrivals, and one merged after completion carries no refused mark, so
+       any such request may be served under a binding made after the release.
+       The release waits for the operations merged before it and for
        the init lines, scrub reads, raw reads and write-backs of the slot issued
        before the release took effect. It does not wait for upstream requests
        merged after the release began, so a master that keeps using the
@@ -357,9 +365,12 @@ Where requests meet
        granted read waits only for older same-ID reads of its port, which the
        same-ID rule has granted before it.
    * - Requests near the start of a ``key_load`` or ``slot_release``
-     - The command takes effect a few cycles after its CMD write. An operation
-       that arrives between the CMD write and completion of the command can fall
-       on either side of it, and the testbench accepts both.
+     - No operation of the slot is granted under the old key or binding later
+       than six cycles after the CMD write, and a request is granted no earlier
+       than ten cycles after it arrives. A request that arrives three cycles
+       before the CMD write or later is therefore always ordered after the
+       command. An earlier one that is not yet granted can fall on either side,
+       and the testbench accepts both.
    * - Init line beside upstream traffic to the same line
      - Ordered by arrival like any two writes. An upstream request that arrives
        before the CMD write of ``init_range`` is ordered before the job's line,
@@ -426,10 +437,10 @@ quantum per round. Grants are metered so that the MAC pipeline is offered at
 most one line per cycle on average. Any operation may be granted while one MAC
 slot is free, and its full cost is charged at the grant, so a partial write is
 not starved by single-slot operations. Requests of one port, slot and class
-(read, full write or partial write) can be granted in consecutive cycles, and
-so can a stream of same-ID requests of one port, slot and class, so a single
-port, slot or ID stream is held back only by its trackers (32 reads and 16
-writes per port, each held from its request to its response handshake). Reads
+(read, full write or partial write) can be granted in consecutive cycles, also
+when they carry the same ID, so a single port, slot or ID stream is held back
+only by its trackers (32 reads and 16 writes per port, each held for its round
+trip). Reads
 alone, or full writes alone, from the four ports are granted one line per
 cycle when the memory answers within 8 cycles. At longer memory latencies the
 read trackers and the 64 outstanding downstream writes bound these rates. A
@@ -460,8 +471,12 @@ waiting. The share of port p is therefore
 the sum over the cycles of the window in which p is backlogged of
 w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
 receives the MAC use of its normal grants in the window and one MAC slot for
-each refusal. Every port except the one flooding the engine must receive at least
-90% of its share in every window of 10,000 cycles. With port weights
+each refusal. A grant is not visible at the ports. With nothing else waiting, a
+read or partial write appears on the downstream AR channel 12 cycles after its
+grant, a full write on the AW channel 39 cycles after it, and the response to a
+refusal 3 cycles after it. Under load these delays only grow. Every port except
+the one flooding the engine must receive at least 90% of its share in every
+window of 10,000 cycles. With port weights
 {1, 1, 2, 1}, the maintenance weight at its reset value of 1 and all five
 sources backlogged throughout, port 2 is owed 2/6 of a MAC slot per cycle,
 3,333 in the window, and must receive at least 3,000. With the maintenance
@@ -478,10 +493,12 @@ All pages have the same layout of 32-bit registers, and page 0, the host page,
 also holds the block-wide registers at offsets 0x800 and above. A register's
 address is ``page << 12 | offset``, and ``paddr[1:0]`` are ignored. Accesses
 complete with PREADY high in the access phase, except while the block is in
-reset or zeroization. An access to an unmapped offset completes with PSLVERR,
-reads as zero and is ignored on write. Writes to read-only registers are
-ignored. Write-only registers read as zero. The host-only registers read as zero
-from pages 1 to 7 and ignore writes there, without PSLVERR. The names below are
+reset or zeroization. A write, the W1C of ``FAULT_STATUS`` included, takes
+effect at the clock edge that ends its access phase, so the next access sees it.
+An access to an unmapped offset completes with PSLVERR, reads as zero and is
+ignored on write. Writes to read-only registers are ignored. Write-only
+registers read as zero. The host-only registers read as zero from pages 1 to 7
+and ignore writes there, without PSLVERR. The names below are
 those of ``rtl/smie_regs_pkg.sv``, and ``sw/smie_regs.h`` gives the same names
 with the prefix ``SMIE_``.
 
@@ -769,8 +786,10 @@ BAD_ARG     Weight or a cap is zero
 BUSY        The slot is being released
 ==========  ==================================================================
 
-On the host page, a slot that is being released gives BUSY whatever domain
-``ARG_DOMAIN`` names.
+The checks are made in the order host page (NOT_OWNER), zero weight or cap
+(BAD_ARG), release in progress (BUSY) and slot bound to another domain
+(NOT_OWNER), so on the host page a slot that is being released gives BUSY
+whatever domain ``ARG_DOMAIN`` names.
 
 slot_release
 ~~~~~~~~~~~~
@@ -862,7 +881,8 @@ KEY_LOAD written then is dropped like any command written while BUSY.
 
 A ``slot_release`` of the job's slot stops the job, and so does one of the slot
 of a job still waiting for its turn. No line is issued after the release is
-seen, lines already issued are written or refused, and the command completes
+seen, and no line is granted later than six cycles after the CMD write of the
+release. Lines already issued are written or refused, and the command completes
 with NOT_BOUND when all of them have ended. Lines written before the release
 keep their zero data and tags.
 
@@ -953,11 +973,13 @@ other check. Otherwise the checks are made in the order of the status table,
 and the slot need not have a key.
 
 The interval is counted from the cycle in which the maintenance source takes a
-scrub read. A read that waits for the maintenance source, for a region, or for
-the limit of eight scrub reads in flight delays the later ones, and no read is
-made up afterwards. An interval of 0 acts as 1. The first read follows
-``SCRUB_INTERVAL`` cycles after ENABLE is set. Clearing ENABLE stops new reads,
-and a read already presented to the maintenance source is still performed.
+scrub read, and the read appears on the downstream AR channel 21 cycles later
+when nothing else waits. A read that waits for the maintenance source, for a
+region, or for the limit of eight scrub reads in flight delays the later ones,
+and no read is made up afterwards. An interval of 0 acts as 1. The first read
+follows ``SCRUB_INTERVAL`` cycles after ENABLE is set. Clearing ENABLE stops new
+reads, and a read already presented to the maintenance source is still
+performed.
 
 A scrub read is a read of the slot with the rules of `Operations`_ and
 `Ordering`_, so it waits behind a pending write of its line. It takes part in

@@ -124,6 +124,38 @@ class smie_tests;
         smie_fairness_debt_test t = new(name);
         return t;
       end
+      "top_rate_one_class": begin
+        smie_rate_one_class_test t = new(name);
+        return t;
+      end
+      "top_rate_weights": begin
+        smie_rate_weights_test t = new(name);
+        return t;
+      end
+      "top_refusal_flood": begin
+        smie_refusal_flood_test t = new(name);
+        return t;
+      end
+      "top_maint_weight": begin
+        smie_maint_weight_test t = new(name);
+        return t;
+      end
+      "top_refusal_share": begin
+        smie_refusal_share_test t = new(name);
+        return t;
+      end
+      "top_cap_return": begin
+        smie_cap_return_test t = new(name);
+        return t;
+      end
+      "top_order_hot_pool": begin
+        smie_order_hot_pool_test t = new(name);
+        return t;
+      end
+      "top_order_same_cycle": begin
+        smie_order_same_cycle_test t = new(name);
+        return t;
+      end
       "top_model_m1": begin
         smie_model_m1_test t = new(name);
         return t;
@@ -444,12 +476,24 @@ class smie_tests;
         smie_axi_backpressure_test t = new(name);
         return t;
       end
+      "top_wready_wvalid": begin
+        smie_wready_wvalid_test t = new(name);
+        return t;
+      end
+      "top_axi_comb_paths": begin
+        smie_comb_paths_test t = new(name);
+        return t;
+      end
       "top_key_staging": begin
         smie_key_staging_test t = new(name);
         return t;
       end
       "top_search_lanes": begin
         smie_search_lanes_test t = new(name);
+        return t;
+      end
+      "top_back_to_back": begin
+        smie_back_to_back_test t = new(name);
         return t;
       end
       default: return null;
