@@ -681,8 +681,9 @@ upstream masters always take their responses.
 
 The shares follow the definition of the interface specification, with every
 quantity taken from the handshakes as below. Each test starts by sending one
-request of every kind that it uses alone on the idle engine, and the delay from
-its arrival to its first handshake is its lone delay.
+request of every kind that it uses alone on the idle engine and checks that its
+first handshake comes no earlier than the specification's delay from grant to
+that handshake plus the seven cycles of the pipeline allowance.
 
 .. list-table::
    :header-rows: 1
@@ -697,10 +698,11 @@ its arrival to its first handshake is its lone delay.
      - The downstream AR of a read or partial write, the downstream AW of a
        full write and the upstream R or B of a refusal, matched by line
    * - Grant
-     - The first handshake less the lone delay of its kind less seven cycles.
-       A lone request is thus taken as granted seven cycles after its
-       arrival, the pipeline allowance of the specification, and the delay
-       from grant to first handshake is taken as fixed
+     - The first handshake less the specification's delay from grant to that
+       handshake with nothing else waiting: 12 cycles to the downstream AR, 39
+       to the downstream AW and 3 to the response of a refusal. Under load
+       these delays can only grow, so a grant is placed no earlier than it
+       happened and a wait is never counted short
    * - Backlogged
      - The port has a request that arrived at least seven cycles earlier and
        is not yet granted, and for a capped slot it has room under the cap.

@@ -25,7 +25,7 @@ class smie_rate_meter;
   int              caps         [4]   = '{0, 0, 0, 0};
   int              window             = 10000;
   int              ready_delay        = 7;
-  int              lag          [4]   = '{0, 0, 0, 0};
+  int              lag          [4]   = '{12, 39, 12, 3};
   int              quickest     [4]   = '{-1, -1, -1, -1};
   bit              recording;
   smie_rate_op     ops          [$];
@@ -102,9 +102,8 @@ class smie_rate_meter;
   endfunction
 
   // The first handshake of a request is its downstream AR (read, partial write), its downstream
-  // AW (full write) or its upstream answer (refusal). A lone request on the idle engine is taken
-  // as granted seven cycles after its arrival, so every grant lies that handshake's lone delay
-  // less seven before it.
+  // AW (full write) or its upstream answer (refusal), which the specification places 12, 39 and
+  // 3 cycles after the grant on an idle engine. Every grant is placed that far before it.
   function void match();
     foreach (env.ddr.rd_trace[i]) take_first(env.ddr.rd_trace[i]);
     foreach (env.ddr.wr_trace[i]) take_first(env.ddr.wr_trace[i]);
@@ -123,7 +122,9 @@ class smie_rate_meter;
       return;
     end
     quickest[kind] = int'(ops[0].first - ops[0].arrival);
-    lag[kind] = quickest[kind] > ready_delay ? quickest[kind] - ready_delay : 0;
+    if (quickest[kind] < lag[kind] + ready_delay)
+      env.error($sformatf("request kind %0d alone reached its first handshake %0d cycles after arrival, before the %0d of the specification",
+                          kind, quickest[kind], lag[kind] + ready_delay));
   endfunction
 
   // a span of cycles clipped to the record, as indices
