@@ -1169,6 +1169,22 @@ hierarchical netlist, which the flow loads and times with
 reports the cell count, area, slack at both corners and the worst path into
 each unit instance.
 
+Every unit is synthesized and laid out alone with the port budgets of
+``syn/constraint.sdc``, counted from the clock at one register of the unit.
+
+==========  ===============  ===============
+Port        Maximum delay    Minimum delay
+==========  ===============  ===============
+Input       500 ps           50 ps
+Output      500 ps           -50 ps
+==========  ===============  ===============
+
+An input is assumed to change no earlier than 50 ps after the clock, and the
+negative minimum output delay makes every unit hold each output until 50 ps
+after the clock. A path from a register of one unit into a register or RAM of
+the next therefore meets hold when both units meet their own and the clock
+reaches both at the same time.
+
 A unit is optimized only within its own boundary, so logic is not moved or
 shared across units, and a constant at a unit input is not propagated into
 it. A flat run of the whole design was stopped after two hours in ABC

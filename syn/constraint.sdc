@@ -6,7 +6,10 @@ set clk_period 2500
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
-set output_delay_min 0
+
+# The negative minimum holds every output until input_delay_min after the clock, the earliest
+# change that every unit assumes at its inputs, so the hold budgets of units laid out alone meet.
+set output_delay_min [expr { -$input_delay_min }]
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 

@@ -168,13 +168,14 @@ in every window.
 `make synth` synthesizes the full-size default build at 2,500 ps unit by unit
 and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
-Synthesis). Ports carry 500 ps of input and output delay from
-`syn/constraint.sdc`, so a path from a port starts 500 ps into the cycle. Run
+Synthesis). Ports carry the budgets of `syn/constraint.sdc` given there, so a
+path from a port starts 500 ps into the cycle. Run
 on commit d368f68, whose RTL is that of this tree, the whole design has
 1,595,390 cells and 52 RAM macros in 224,283 µm², with a worst setup slack of
 +567.7 ps at WC and +1,293.3 ps at BC, and no negative setup path. Hold slack
-before the clock tree is built is +47.7 ps at WC and -2.0 ps at BC. It is
-reported only, because hold is repaired after placement. The run
+before the clock tree is built is +47.7 ps at WC and -2.0 ps at BC, taken with
+a minimum output delay of 0 ps. It is reported only, because hold is repaired
+after placement. The run
 (`make synth SYN_JOBS=8`) took 66 minutes on 8 cores beside other builds, of
 which the op table's unit run took 61 minutes and stitching and timing 4. Every netlist carries the RTL stamp of
 `syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
@@ -259,9 +260,10 @@ and 10 GB while compiling. Neither attempt reached a simulation.
 ### Layout
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc` at
-2,500 ps, with separate minimum and maximum delays on every port, because the
-MAC alone is close to 290,000 cells. `make pnr` takes the units under 50,000
-cells through routing and extraction whole, with port 0 of the ingress standing
+2,500 ps, because the MAC alone is close to 290,000 cells. Each unit holds its
+outputs for as long as every unit assumes at its inputs (`doc/design.rst`,
+Synthesis), so hold is met between units when every run meets it. `make pnr`
+takes the units under 50,000 cells through routing and extraction whole, with port 0 of the ingress standing
 for the four. `make pnr-parts` lays out the larger units through parts at the
 parameters their parents give them: the AES stage of
 `syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
