@@ -9,12 +9,14 @@ SYN_PNR_UNITS ?= smie_maint smie_init smie_faultq smie_scrub smie_rverify smie_d
 # AES stages are a g_block stage of the MAC (four lanes, a middle round) and a last stage of the
 # tweak and search pipelines (one lane, round 10), each with its own key step. The ready lists
 # keep all 256 entries but only the 129 lists of an eight-slot table, because the 1,025 lists of
-# the full size come to about 200,000 cells.
-SYN_PARTS ?= aes_block aes_last sbox_round sbox_key optable_merge optable_wake optable_lists \
-  arb_group arb_source optable_small arb_small search_jobs search_ctrl search_feed search_ahead \
-  mac_rest tweak_rest
+# the full size come to about 200,000 cells. The MAC's final stages f1 (lane sum and K2 whitening
+# into round 1) and f10 (round 10 into the tag compare) are laid out together with real S-boxes.
+SYN_PARTS ?= aes_block aes_last mac_final sbox_round sbox_key optable_merge optable_wake \
+  optable_lists arb_group arb_source optable_small arb_small search_jobs search_ctrl search_feed \
+  search_ahead mac_rest tweak_rest
 SYN_PART_aes_block = smie_syn_aes_stage ROUND 1 LANES 4
 SYN_PART_aes_last = smie_syn_aes_stage ROUND 10 LANES 1
+SYN_PART_mac_final = smie_syn_mac_final
 SYN_PART_sbox_round = smie_syn_sbox BYTES 16
 SYN_PART_sbox_key = smie_syn_sbox BYTES 4
 SYN_PART_optable_merge = smie_optable_merge

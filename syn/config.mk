@@ -16,7 +16,8 @@ export VERILOG_TOP_PARAMS = PORT $(or $(SMIE_PORT),0)
 endif
 
 # Parts of the large units are laid out on their own, with the parameters their parent gives them.
-# The AES stage and S-box harnesses in syn/parts put registers around the combinational rounds.
+# The AES stage, MAC final stage and S-box harnesses in syn/parts put registers around the
+# combinational rounds.
 ifneq ($(SMIE_PARAMS),)
 export VERILOG_TOP_PARAMS = $(SMIE_PARAMS)
 endif
