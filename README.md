@@ -263,13 +263,14 @@ Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc` at
 2,500 ps, because the MAC alone is close to 290,000 cells. Each unit holds its
 outputs for as long as every unit assumes at its inputs (`doc/design.rst`,
 Synthesis), so hold is met between units when every run meets it. `make pnr`
-takes the units under 50,000 cells through routing and extraction whole, with port 0 of the ingress standing
-for the four. `make pnr-parts` lays out the larger units through parts at the
-parameters their parents give them: the AES stage of
-`syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
-last stage of the tweak and search pipelines), the S-box between two registers
-at 16 and 4 bytes, the op table and arbiter sub-units, the op table at 32
-entries and 8 slots and the arbiter at 16 slots through the package size
+takes the units under 50,000 cells through routing and extraction whole, with
+port 0 of the ingress standing for the four. `make pnr-parts` lays out the
+larger units through parts at the parameters their parents give them: the AES
+stage of `syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the
+one-lane last stage of the tweak and search pipelines), the MAC's first and
+last final stages of `syn/parts/smie_syn_mac_final.sv`, the S-box between two
+registers at 16 and 4 bytes, the op table and arbiter sub-units, the op table
+at 32 entries and 8 slots and the arbiter at 16 slots through the package size
 defines, the four control units of the correction search, and the MAC and the
 tweak pipeline and the run-ahead pipeline of the search with every S-box
 replaced by the pass-through of `syn/parts/standin/smie_sbox.sv`. Every round
@@ -280,30 +281,46 @@ because OpenROAD cannot read a netlist with a black-box instance. The ready
 lists are laid out with all 256 entries but the 129 lists of an eight-slot
 table, because the 1,025 lists of the full size come to about 200,000 cells.
 `make pnr-synth-<run>` synthesizes one run alone and reports its cells and
-macros. `syn/pnr_report.py` prints one row
-per run from the flow's reports and fails on a missing report or a line it
-cannot read. Every layout runs alone with every core (`SYN_CORES` defaults to
-`nproc`).
+macros. `syn/pnr_report.py` prints one row per run from the flow's reports and
+fails on a missing report or a line it cannot read. Every layout runs alone
+with every core (`SYN_CORES` defaults to `nproc`).
+
+The part `mac_final` holds the MAC's stages f1 and f10 (`doc/design.rst`, MAC
+pipeline) with real S-boxes, between the registers that `smie_mac` gives them.
+Stage f1 takes the lane sum and K2 whitening into the key step and round 1, and
+stage f10 takes the key step and round 10 into the tag compare, popcount and
+generation check ahead of `out_q`. The line data and context ride beside both
+stages in their registers, as in the MAC. The registers that f1 writes are the
+ones that f10 reads, so the part leaves out the one-lane rounds of f2 to f9,
+which are the middle round that `aes_block` times in four lanes. The rounds and
+key steps are the RTL modules, while the lane sum, whitening, compare,
+popcount and generation check are expressions and a function inside
+`smie_mac.sv` and are restated in the part, which must be kept equal to it.
 
 The runs below were made one at a time on 8 cores, on commit 8509b2f, on
 commit 37619fa (`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`,
-`arb_source`, `arb_group`) and on commit 16b1492 (`optable_wake`, `search_ctrl`,
-`optable_merge`, `search_feed`, `aes_last`, `aes_block`). The RTL of these
-commits is the same. Since then the arbiter change has touched
-`smie_arb.sv`, `smie_arb_group.sv`, `smie_arb_source.sv` and the list package
-`smie_list_pkg.sv`, so the rows of `arb_source` and `arb_group` are of the
-earlier arbiter. The op table parts read the list package too, but use none of
-what changed in it, and their netlists have not yet been compared with those of
-the current RTL. Several runs shared the machine with niced test builds, which
-lengthened their wall times. `optable_wake` stopped in its final report stage
-and was taken to the end from there. Every run is routed with
-every net connected and no router violation. Every run but `smie_keystore` has
-no negative setup or hold slack at either corner. `smie_keystore` ends with a
-hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
+`arb_source`, `arb_group`), on commit 16b1492 (`optable_wake`, `search_ctrl`,
+`optable_merge`, `search_feed`, `aes_last`, `aes_block`), on commit eb3f2d0
+(`smie_maint`) and on commit 1e46b07 (`mac_final`). The RTL of these commits is
+the same but for the arbiter change, which touched `smie_arb.sv`,
+`smie_arb_group.sv`, `smie_arb_source.sv` and the list package
+`smie_list_pkg.sv` after commit 16b1492, so the rows of `arb_source` and
+`arb_group` are of the earlier arbiter. The op table parts read the list
+package too, but use none of what changed in it, and their netlists have not
+yet been compared with those of the current RTL. Only the runs of commits
+eb3f2d0 and 1e46b07 hold their outputs to the minimum output delay of -50 ps.
+Every other run was constrained with 0 ps, so its hold slack at the outputs is
+not that of the current constraints. Several runs shared the machine with
+niced test builds, which lengthened their wall times. `optable_wake` stopped in
+its final report stage and was taken to the end from there. Every run is routed
+with every net connected and no router violation. Every run but
+`smie_keystore` has no negative setup or hold slack at either corner.
+`smie_keystore` ends with a hold slack of -3.9 ps at BC, which fails the run's
+check (Known issues).
 
 | Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +40.8 | 5 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
+| `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 10 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
 | `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +36.5 | 9 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
 | `smie_faultq` | 8,085 | 2 | 1,491 | 7,679 | +792.7 / +1,436.9 | +45.6 / +27.1 | 12 | 5.6 | `make pnr SYN_PNR_UNITS=smie_faultq` |
 | `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
@@ -321,9 +338,15 @@ hold slack of -3.9 ps at BC, which fails the run's check (Known issues).
 | `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 | 35 | 5.4 | `make pnr-parts SYN_PARTS=search_feed` |
 | `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +34.5 | 18 | 4.5 | `make pnr-parts SYN_PARTS=aes_last` |
 | `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 | 51 | 10.3 | `make pnr-parts SYN_PARTS=aes_block` |
+| `mac_final` | 23,027 | 0 | 3,082 | 23,605 | +368.0 / +1,536.2 | +37.7 / +7.5 | 93 | 8.8 | `make pnr-parts SYN_PARTS=mac_final` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
-tree. The table below gives every RTL module with the run that lays it out.
+tree. The worst setup path of `mac_final` at WC runs from the key register of
+f10 (`final_key_q`) through the round 10 key step, round, tag compare and
+popcount into bit 4 of the syndrome in `out_q`. Its worst hold path at BC, and
+that of `smie_maint`, is an output register against the minimum output delay
+(`mac_out_valid` in `mac_final`). The table below gives every RTL module with
+the run that lays it out.
 
 | Module | Run | Routed on this RTL |
 |---|---|---|
@@ -341,7 +364,7 @@ tree. The table below gives every RTL module with the run that lays it out.
 | `smie_optable_lists` | its own part, also in `optable_small` | not yet run |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | routed before the arbiter change only |
-| `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last` | not yet run |
+| `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
 | `smie_search_ctrl`, `smie_search_feed` | their own parts | yes |
 | `smie_search_jobs`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
@@ -427,10 +450,12 @@ pass fails the run until it is removed from the list. No test is listed.
   these cases yet.
 - Layout misses its release figure. Seven whole-unit runs and the parts
   `sbox_key`, `sbox_round`, `optable_wake`, `optable_merge`, `search_ctrl`,
-  `search_feed`, `aes_last` and `aes_block` are routed with every figure met
-  (Layout). `smie_keystore` is routed with no router violation and positive
-  setup slack, but the flow's hold repair at no margin leaves -3.9 ps at BC, so
-  its run fails. `mk/pnr.mk` now repairs its hold with a margin of 20 ps, and
+  `search_feed`, `aes_last`, `aes_block` and `mac_final` are routed with every
+  figure met (Layout), but only `smie_maint` and `mac_final` hold their outputs
+  to the current minimum output delay of -50 ps. The others were run with 0 ps
+  and must be run again. `smie_keystore` is routed with no router violation
+  and positive setup slack, but the flow's hold repair at no margin leaves
+  -3.9 ps at BC, so its run fails. `mk/pnr.mk` now repairs its hold with a margin of 20 ps, and
   that run has not yet reached its end. The arbiter change since the layouts of
   `arb_source` and `arb_group` means those two, and `arb_small`, must be run on
   the current RTL. The whole-unit runs of `smie_wpath` and `smie_ingress` and
