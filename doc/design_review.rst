@@ -16,7 +16,13 @@ to 41 come from that review. It found the fix sound in every case it targets,
 and rows 34 to 37 are faults of the arbiter that the fix leaves as they were.
 Rows 42 to 53 come from the review of the two merge lanes, the 32 AR and
 write-tag credits, the shared turns of refusals and normal work and the late
-tier for capped slots, which was made on the design text before its RTL. The
+tier for capped slots, which was made on the design text before its RTL. With 32
+AR credits a top-level test then showed write tags held out of the MAC input
+by returned lines for over 3,000 cycles. Rows 54 to 67 come from four reviews
+of its fix, made on the design text before the RTL of each. Write tags ahead of
+returned lines (rows 54 to 57), a meter that also charges key writes and raw
+reads (rows 58 to 60) and write tags and returned lines in turn (rows 61 to 63)
+were not taken. The rule taken is the one of rows 64 to 67. The
 fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -511,3 +517,118 @@ fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - Text corrected. The pipeline model was given the second merge lane (see
        ``doc/ordering.rst``)
      - ``make model``
+   * - 54
+     - Write tags ahead of returned lines. Port 3 has 32 reads granted, then the
+       four ports grant full writes at one per cycle with an 8-cycle memory.
+       Write tags reach the MAC input in every cycle, and the returned lines of
+       port 3 never enter while the writes go on, so its reads, a key load of
+       its slot and any raw read of a search stall
+     - Critical
+     - Not taken. Returned lines stay ahead of write tags, with the age limit
+       of row 64
+     - ``top_search_fixed_wait_load``
+   * - 55
+     - Write tags ahead of returned lines at 90% load with a 120-cycle memory:
+       126 reads then 128 full writes. Read 8's line waits 128 cycles in the R
+       slice, 152 cycles added against the 40 allowed
+     - Major
+     - Not taken
+     - ``top_latency``
+   * - 56
+     - Text that still assumed returned lines ahead of write tags (read
+       latency, downstream port, credits)
+     - Minor
+     - Rewritten for the rule taken
+     - Documentation only
+   * - 57
+     - The RREADY text named only a write's tag, while init lines and
+       write-backs hold RREADY low the same way
+     - Minor
+     - The interface names the tag of a full write, init line or write-back
+     - Documentation only
+   * - 58
+     - A meter that gains no token while a key write blocks the MAC input and
+       charges a raw read one token. A 40-cycle memory pause beside reads that
+       use every token leaves about 30 returned lines waiting, which never
+       drain, so a port's write tags are held out and its 16 write trackers
+       fill
+     - Major
+     - Not taken
+     - ``top_search_fixed_wait_load``
+   * - 59
+     - The key-write term of that meter changes no grant, because the tweak
+       block already stops every pick in the cycles of a key write
+     - Major
+     - Not taken
+     - Documentation only
+   * - 60
+     - The raw read wait bound after FIXED (238 cycles) left out 32 merges of
+       partial writes whose reads were outstanding at the grant, and key
+       writes block the MAC input for up to 5 cycles, not 3
+     - Major
+     - The bound is derived again for the rule taken (row 67)
+     - ``top_search_fixed_wait_load``
+   * - 61
+     - Write tags and returned lines in turn at 90% load: reads granted in
+       cycles 0 to 99, full writes in 100 to 199, repeated with a 120-cycle
+       memory. Returned lines get one input cycle in two while both wait and
+       wait up to 63 cycles at the memory with RVALID high, about 88 cycles
+       from the returned line to its release
+     - Major
+     - Not taken. The read latency is counted from the R handshake, where this
+       wait is not seen
+     - ``top_latency``
+   * - 62
+     - The turn rule did not say when the turn changes, and a turn that changes
+       in merge cycles hands every free cycle to returned lines
+     - Minor
+     - Not taken
+     - Documentation only
+   * - 63
+     - The meter text said that over any interval the MAC input is offered no
+       more lines than it can take plus the cap, which holds for intervals of
+       grants only. The delay from a grant to the MAC input was stated with an
+       upper limit that only a 120-cycle memory gives
+     - Minor
+     - The meter text speaks of the operations granted in an interval, and the
+       delays are given for their memory latency
+     - Documentation only
+   * - 64
+     - Write tags that wait 16 cycles ahead of returned lines. Ports 0, 1 and 3
+       ask for about 1.1 MAC slots per cycle of reads and partial writes with
+       a 120-cycle memory, and port 2 (weight 2) sends only full writes. While
+       returned lines are offered in every cycle the write tags enter one in
+       17 cycles, the write-tag credits hold all write picks to that rate, and
+       port 2 falls below 90% of its share once such a stretch lasts about
+       1,200 cycles of a window
+     - Major
+     - None yet. Serving returned lines and write tags in grant order, from a
+       grant time kept per operation, would split the input as the arbiter
+       granted it. Listed in the README's known issues
+     - No test yet
+   * - 65
+     - The read latency is counted from the downstream R handshake, so a line
+       that the memory offers while RREADY is low is not counted. In a run of
+       128 returned lines beside waiting write tags the last one waits about 7
+       cycles at the memory
+     - Minor
+     - The rule adds at most one cycle in 17 of such a wait. Counting from the
+       first RVALID cycle is listed in the README's known issues
+     - ``top_latency``
+   * - 66
+     - The raw read wait bound of 682 cycles summed 32 write tags and 63
+       merges, which cannot all be ahead at once, and charged two cycles for
+       each later merge, which left no finite figure under a flood of partial
+       writes
+     - Minor
+     - The bound is 620 cycles plus one cycle for each merge that enters the
+       MAC ahead of the write tag and the key-write cycles
+     - ``top_search_fixed_wait_load``
+   * - 67
+     - The text did not say which cycles the age of a write tag counts, the
+       downstream port text left out the age, and the meter text left out raw
+       reads
+     - Minor
+     - The age counts every cycle in which the head tag is not taken. Both
+       texts are corrected
+     - Documentation only

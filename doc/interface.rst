@@ -232,7 +232,8 @@ any order, and each outstanding ID must be answered once. A response with an ID
 that is not outstanding is a protocol error, after which the behaviour is not
 defined. ``m_axi_bready`` is high except while the block is held in reset.
 ``m_axi_rready`` is also low then, and it can fall while the MAC input serves a
-partial-write merge or while a key is being written.
+partial-write merge or the tag of a full write, init line or write-back that
+has waited 16 cycles, or while a key is being written.
 
 Operations
 ----------
@@ -1144,9 +1145,9 @@ the raw read is granted under the new key.
 A job's raw read is issued without waiting for any earlier job of the domain,
 except that after a FIXED result it waits until the corrected line has been
 taken for the write-back on its way into the MAC pipeline. That wait ends at
-most 238 cycles after the write-back's grant, plus one cycle for each line of a
-read granted after the write-back that enters the MAC pipeline ahead of it and
-up to 3 cycles for each key written by a ``key_load`` or ``slot_release`` in
+most 620 cycles after the write-back's grant, plus one cycle for each merge of
+a partial write granted after the write-back that enters the MAC pipeline ahead
+of it and up to 5 cycles for each key written by a ``key_load`` or ``slot_release`` in
 that time. Same-line order with the write-back is kept by the ordering rules.
 
 Seen from the ports, a write that arrives before the CMD write of ``correct`` does

@@ -913,10 +913,8 @@ model.
        other slots from every port at mean gaps of 7 and 3 cycles or back to
        back, at memory latencies of 10, 40 and 120 cycles. The first
        write-back's grant is taken as the FIXED read or its AW, whichever comes
-       first. The second raw read must reach the memory within 238 cycles of
-       it, or of its own CMD when later, plus one cycle per downstream read
-       sent from 8 cycles before the last RUNNING read and answered before that
-       AR, 3 cycles per key (two for each key load running then) and the 400
+       first. The second raw read must reach the memory within 620 cycles of
+       it, or of its own CMD when later, plus 5 cycles per key (two for each key load running then) and the 400
        cycles of ``raw_read_bound``. Both jobs end FIXED, and the first
        write-back holds the corrected line
    * - ``top_search_stale_sources``

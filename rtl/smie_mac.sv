@@ -74,14 +74,26 @@ module smie_mac
     return {1'b0, count32[0]} + {1'b0, count32[1]};
   endfunction
 
-  // input select, merge over rline over wtag
-  logic         input_accept_s0;
-  smie_mac_in_t input_line_s0;
+  // Input select, merge over rline over wtag. A write tag that has waited WTAG_AGE cycles goes
+  // ahead of a returned line, because returned lines can fill the input for as long as reads
+  // are granted and the tag holds a write-tag credit meanwhile.
+  localparam int unsigned WTAG_AGE = 16;
+  localparam int unsigned WTAG_WAIT_W = $clog2(WTAG_AGE + 1);
+
+  logic                   input_accept_s0;
+  logic                   input_wtag_s0;
+  logic                   wtag_aged_s0;
+  logic [WTAG_WAIT_W-1:0] wtag_wait_q;
+  smie_mac_in_t           input_line_s0;
+
+  assign wtag_aged_s0 = wtag_wait_q == WTAG_WAIT_W'(WTAG_AGE);
+  assign input_wtag_s0 = wpath_mac_wtag_valid & (~dnport_mac_rline_valid | wtag_aged_s0);
 
   assign mac_wpath_merge_ready = ~keystore_mac_block;
-  assign mac_dnport_rline_ready = ~keystore_mac_block & ~wpath_mac_merge_valid;
   assign mac_wpath_wtag_ready = ~keystore_mac_block & ~wpath_mac_merge_valid
-      & ~dnport_mac_rline_valid;
+      & (~dnport_mac_rline_valid | wtag_aged_s0);
+  assign mac_dnport_rline_ready = ~keystore_mac_block & ~wpath_mac_merge_valid
+      & ~(wpath_mac_wtag_valid & wtag_aged_s0);
 
   assign input_accept_s0 = ~keystore_mac_block
       & (wpath_mac_merge_valid | dnport_mac_rline_valid | wpath_mac_wtag_valid);
@@ -89,10 +101,21 @@ module smie_mac
   always_comb begin
     if (wpath_mac_merge_valid) begin
       input_line_s0 = wpath_mac_merge;
-    end else if (dnport_mac_rline_valid) begin
-      input_line_s0 = dnport_mac_rline;
-    end else begin
+    end else if (input_wtag_s0) begin
       input_line_s0 = wpath_mac_wtag;
+    end else begin
+      input_line_s0 = dnport_mac_rline;
+    end
+  end
+
+  // wait of the write tag at the head, restarted for each tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wtag_wait_q <= '0;
+    end else if (!wpath_mac_wtag_valid || mac_wpath_wtag_ready) begin
+      wtag_wait_q <= '0;
+    end else if (!wtag_aged_s0) begin
+      wtag_wait_q <= wtag_wait_q + 1'b1;
     end
   end
 

@@ -894,8 +894,8 @@ class smie_search_fixed_wait_test extends smie_search_test;
   int        key_pages   [3] = '{5, 6, 7};
   int        key_slots   [3] = '{45, 46, 47};
   int        rounds          = 4;
-  int        wait_bound      = 238;
-  int        key_cycles      = 3;
+  int        wait_bound      = 620;
+  int        key_cycles      = 5;
 
   // the raw read's own way from the end of the wait to the memory, as top_search_release_wait
   // allows a raw read that waits for nothing
@@ -1151,7 +1151,8 @@ class smie_search_fixed_wait_test extends smie_search_test;
     if (counted_from < raw_first.done_cycle) counted_from = raw_first.done_cycle;
     reads_counted = reads_between(counted_from, raw_second.start_cycle);
     keys_counted = 2 * key_loads_between(counted_from, raw_second.start_cycle);
-    bound = longint'(wait_bound + reads_counted + key_cycles * keys_counted);
+    // the traffic of this test has no partial writes, so no merge adds to the bound
+    bound = longint'(wait_bound + key_cycles * keys_counted);
     allowed = grant_latest + bound > second_cmd ? grant_latest + bound : second_cmd;
     waited = raw_second.start_cycle - grant_latest;
     from_cmd = raw_second.start_cycle - second_cmd;

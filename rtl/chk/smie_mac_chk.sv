@@ -88,7 +88,30 @@ module smie_mac_chk
 
   mac_wtag_priority_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-      mac_wpath_wtag_ready |-> !(wpath_mac_merge_valid | dnport_mac_rline_valid));
+      mac_wpath_wtag_ready |-> !wpath_mac_merge_valid);
+
+  // a write tag passes a returned line only after its wait, and then at once
+  mac_wtag_age_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      (wpath_mac_wtag_valid && dnport_mac_rline_valid && !wpath_mac_merge_valid &&
+       !keystore_mac_block) |-> (mac_wpath_wtag_ready != mac_dnport_rline_ready));
+
+  // cycles a write tag waits with the input free of merges and key writes
+  logic [5:0] wtag_free_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wtag_free_wait_q <= '0;
+    end else if (!wpath_mac_wtag_valid || take_wtag) begin
+      wtag_free_wait_q <= '0;
+    end else if (!wpath_mac_merge_valid && !keystore_mac_block) begin
+      wtag_free_wait_q <= wtag_free_wait_q + 1'b1;
+    end
+  end
+
+  mac_wtag_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      wtag_free_wait_q <= 6'd16);
 
   mac_read_on_take_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)

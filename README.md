@@ -279,7 +279,7 @@ stays, while a path through a round is timed without the S-box delay, which the
 S-box parts time between registers. The flow's black boxes are not used,
 because OpenROAD cannot read a netlist with a black-box instance. The ready
 lists are laid out with all 256 entries but the 129 lists of an eight-slot
-table, because the 1,025 lists of the full size come to about 200,000 cells.
+table, because the 1,029 lists of the full size come to about 200,000 cells.
 `make pnr-synth-<run>` synthesizes one run alone and reports its cells and
 macros. `syn/pnr_report.py` prints one row per run from the flow's reports and
 fails on a missing report or a line it cannot read. Every layout runs alone
@@ -376,7 +376,7 @@ The four packages hold no logic of their own.
 
 Arrays over 4,096 bits map to the platform's fakeram and fakeregfile macros,
 except the op table's line CAM (256 x 34), compared in every cycle, and the
-ready-list head and tail tables (1,025 x 8), written up to three times in one
+ready-list head and tail tables (1,029 x 8), written up to four times in one
 cycle, which stay flops. After synthesis `syn/check_memories.py` lists every
 inferred memory over 4,096 bits and fails on any that `syn/flop_arrays.txt`
 does not name.
