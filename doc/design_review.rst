@@ -14,7 +14,16 @@ with a cycle model of the arbiter (``make arb-share``), and their fix, a refill
 tier and the charge of a pick made alone, was reviewed before its RTL. Rows 34
 to 41 come from that review. It found the fix sound in every case it targets,
 and rows 34 to 37 are faults of the arbiter that the fix leaves as they were.
-The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
+Rows 42 to 53 come from the review of the two merge lanes, the 32 AR and
+write-tag credits, the shared turns of refusals and normal work and the late
+tier for capped slots, which was made on the design text before its RTL. With 32
+AR credits a top-level test then showed write tags held out of the MAC input
+by returned lines for over 3,000 cycles. Rows 54 to 67 come from four reviews
+of its fix, made on the design text before the RTL of each. Write tags ahead of
+returned lines (rows 54 to 57), a meter that also charges key writes and raw
+reads (rows 58 to 60) and write tags and returned lines in turn (rows 61 to 63)
+were not taken. The rule taken is the one of rows 64 to 67. The
+fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -403,4 +412,223 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        width (the weight width plus two, with a floor of -256) and the refill
        of a requester without a candidate as the smaller of zero and its
        deficit plus its quantum
+     - Documentation only
+   * - 42
+     - Reads alone from the four ports with a 120-cycle memory. A read holds its
+       tracker about 165 cycles, so 128 trackers carry at most about 0.78 reads
+       per cycle, and 64 outstanding downstream writes carry about 0.52 full
+       writes per cycle. The new sentence that one class alone is granted one
+       line per cycle cannot hold there
+     - Major
+     - The rate is stated for a memory that answers within 8 cycles, and the
+       trackers and downstream writes are named as the bound at longer
+       latencies
+     - ``top_rate_one_class``
+   * - 43
+     - A write-back is granted with 31 write tags ahead of it while 32 merges
+       and 160 reads wait for the MAC. The raw read wait of a correction job
+       after FIXED can reach 12 + 34 + 32 + 160 = 238 cycles, above the 206
+       stated
+     - Major
+     - The bound is 238 cycles in both documents and in the test
+     - ``top_search_fixed_wait_load``
+   * - 44
+     - Port 1 (weight 4) reads through two slots of one group at ``max_rd`` 1
+       while port 0 is backlogged. Both slots are late candidates and the a1
+       register holds one of them, so a return of the other waits a cycle or
+       for the normal path. Port 1 receives about 83% of its share, and about
+       40% with eight capped slots
+     - Major
+     - None. The late tier mends the case of one capped slot per source. Listed
+       in the README's known issues
+     - ``top_cap_return`` (one slot only)
+   * - 45
+     - Port 1 sends full writes to slot T and keeps writing to a released slot
+       S. Half of its picks are refusals, charged to its share and counted as
+       nothing received, so it receives half of its share
+     - Major
+     - The specification counts a refusal as one MAC slot received by its port,
+       as the rule that a refusal takes one slot of its port's share says
+     - ``top_refusal_share``
+   * - 46
+     - Port 0's head was stamped at c-3 and its next at c-1, which the port
+       does not yet show. The maintenance head, stamped when it is taken, was
+       also stamped at c-1. Lane 0 takes port 0's head and lane 1 the
+       maintenance head, ahead of port 0's request of the same cycle
+     - Minor
+     - Lane 1 takes the maintenance head only when it was stamped before the
+       previous cycle
+     - Op table unit test of the tie
+   * - 47
+     - Register 0 holds entry 5, register 1 is empty and entry 9 becomes the
+       only other free entry. The text loads register 0 with it, so register
+       1 never fills while two entries are free and lane 1 stays off
+     - Minor
+     - Only the registers that need loading are loaded, and a single free entry
+       goes to register 0 only when register 0 is loading
+     - Op table unit test with two free entries
+   * - 48
+     - A same-ID successor of another slot merges one cycle after its
+       predecessor's pick, drops its ID link and is picked five cycles after
+       the predecessor, against the stated eight
+     - Minor
+     - The eight-cycle bound is stated for a successor that merged before its
+       predecessor's pick
+     - Documentation only
+   * - 49
+     - 128 reads are picked one per cycle, then writes. The returned lines go
+       ahead of the write tags at the MAC input, so the write tags wait about
+       128 cycles and the write-tag credits run out, which the text said could
+       not happen
+     - Minor
+     - The text says so, and that no line rate is lost, because the MAC is busy
+       with the returned lines
+     - Documentation only
+   * - 50
+     - Four completions per cycle for ten cycles make 40 entries pending
+       against 10 picks, which breaks the stated argument for one wake per
+       cycle
+     - Minor
+     - The argument is stated over long intervals, with the burst bound of 256
+       pending entries that drain one per cycle
+     - Documentation only
+   * - 51
+     - A late candidate that fails only on the meter or the tweak block counted
+       as no candidate, while a normal candidate failing the same check
+       counts, so only the late source lost its balance at a refill
+     - Minor
+     - Only a cap or credit failure makes a late candidate count as none
+     - Arbiter unit test of a late candidate with an empty meter
+   * - 52
+     - A released slot of quantum 1 with 48 queued requests beside a slot of
+       quantum 255 of the same port is refused about once in 256 of the port's
+       picks, so its release takes about 61,000 cycles where refusals first
+       took about 240
+     - Minor
+     - The bound follows the slot quanta and is stated in the design's Progress
+       section. Listed in the README's known issues
+     - No test
+   * - 53
+     - Stale text: a2 still six-way in the stage table, a pick alone defined
+       over normal candidates only, refused-mark entries charged to a slot, the
+       Progress row of a refusal pick, and the Murphi pipeline model of one
+       merge lane
+     - Minor
+     - Text corrected. The pipeline model was given the second merge lane (see
+       ``doc/ordering.rst``)
+     - ``make model``
+   * - 54
+     - Write tags ahead of returned lines. Port 3 has 32 reads granted, then the
+       four ports grant full writes at one per cycle with an 8-cycle memory.
+       Write tags reach the MAC input in every cycle, and the returned lines of
+       port 3 never enter while the writes go on, so its reads, a key load of
+       its slot and any raw read of a search stall
+     - Critical
+     - Not taken. Returned lines stay ahead of write tags, with the age limit
+       of row 64
+     - ``top_search_fixed_wait_load``
+   * - 55
+     - Write tags ahead of returned lines at 90% load with a 120-cycle memory:
+       126 reads then 128 full writes. Read 8's line waits 128 cycles in the R
+       slice, 152 cycles added against the 40 allowed
+     - Major
+     - Not taken
+     - ``top_latency``
+   * - 56
+     - Text that still assumed returned lines ahead of write tags (read
+       latency, downstream port, credits)
+     - Minor
+     - Rewritten for the rule taken
+     - Documentation only
+   * - 57
+     - The RREADY text named only a write's tag, while init lines and
+       write-backs hold RREADY low the same way
+     - Minor
+     - The interface names the tag of a full write, init line or write-back
+     - Documentation only
+   * - 58
+     - A meter that gains no token while a key write blocks the MAC input and
+       charges a raw read one token. A 40-cycle memory pause beside reads that
+       use every token leaves about 30 returned lines waiting, which never
+       drain, so a port's write tags are held out and its 16 write trackers
+       fill
+     - Major
+     - Not taken
+     - ``top_search_fixed_wait_load``
+   * - 59
+     - The key-write term of that meter changes no grant, because the tweak
+       block already stops every pick in the cycles of a key write
+     - Major
+     - Not taken
+     - Documentation only
+   * - 60
+     - The raw read wait bound after FIXED (238 cycles) left out 32 merges of
+       partial writes whose reads were outstanding at the grant, and key
+       writes block the MAC input for up to 5 cycles, not 3
+     - Major
+     - The bound is derived again for the rule taken (row 67)
+     - ``top_search_fixed_wait_load``
+   * - 61
+     - Write tags and returned lines in turn at 90% load: reads granted in
+       cycles 0 to 99, full writes in 100 to 199, repeated with a 120-cycle
+       memory. Returned lines get one input cycle in two while both wait and
+       wait up to 63 cycles at the memory with RVALID high, about 88 cycles
+       from the returned line to its release
+     - Major
+     - Not taken. The read latency is counted from the R handshake, where this
+       wait is not seen
+     - ``top_latency``
+   * - 62
+     - The turn rule did not say when the turn changes, and a turn that changes
+       in merge cycles hands every free cycle to returned lines
+     - Minor
+     - Not taken
+     - Documentation only
+   * - 63
+     - The meter text said that over any interval the MAC input is offered no
+       more lines than it can take plus the cap, which holds for intervals of
+       grants only. The delay from a grant to the MAC input was stated with an
+       upper limit that only a 120-cycle memory gives
+     - Minor
+     - The meter text speaks of the operations granted in an interval, and the
+       delays are given for their memory latency
+     - Documentation only
+   * - 64
+     - Write tags that wait 16 cycles ahead of returned lines. Ports 0, 1 and 3
+       ask for about 1.1 MAC slots per cycle of reads and partial writes with
+       a 120-cycle memory, and port 2 (weight 2) sends only full writes. While
+       returned lines are offered in every cycle the write tags enter one in
+       17 cycles, the write-tag credits hold all write picks to that rate, and
+       port 2 falls below 90% of its share once such a stretch lasts about
+       1,200 cycles of a window
+     - Major
+     - None yet. Serving returned lines and write tags in grant order, from a
+       grant time kept per operation, would split the input as the arbiter
+       granted it. Listed in the README's known issues
+     - No test yet
+   * - 65
+     - The read latency is counted from the downstream R handshake, so a line
+       that the memory offers while RREADY is low is not counted. In a run of
+       128 returned lines beside waiting write tags the last one waits about 7
+       cycles at the memory
+     - Minor
+     - The rule adds at most one cycle in 17 of such a wait. Counting from the
+       first RVALID cycle is listed in the README's known issues
+     - ``top_latency``
+   * - 66
+     - The raw read wait bound of 682 cycles summed 32 write tags and 63
+       merges, which cannot all be ahead at once, and charged two cycles for
+       each later merge, which left no finite figure under a flood of partial
+       writes
+     - Minor
+     - The bound is 620 cycles plus one cycle for each merge that enters the
+       MAC ahead of the write tag and the key-write cycles
+     - ``top_search_fixed_wait_load``
+   * - 67
+     - The text did not say which cycles the age of a write tag counts, the
+       downstream port text left out the age, and the meter text left out raw
+       reads
+     - Minor
+     - The age counts every cycle in which the head tag is not taken. Both
+       texts are corrected
      - Documentation only

@@ -232,7 +232,8 @@ any order, and each outstanding ID must be answered once. A response with an ID
 that is not outstanding is a protocol error, after which the behaviour is not
 defined. ``m_axi_bready`` is high except while the block is held in reset.
 ``m_axi_rready`` is also low then, and it can fall while the MAC input serves a
-partial-write merge or while a key is being written.
+partial-write merge or the tag of a full write, init line or write-back that
+has waited 16 cycles, or while a key is being written.
 
 Operations
 ----------
@@ -439,17 +440,25 @@ slot is free, and its full cost is charged at the grant, so a partial write is
 not starved by single-slot operations. Requests of one port, slot and class
 (read, full write or partial write) can be granted in consecutive cycles, also
 when they carry the same ID, so a single port, slot or ID stream is held back
-only by its trackers (32 reads and 16 writes, each held for its round trip). A
-request whose same-ID predecessor is of another slot or class is granted no
-earlier than eight cycles after that predecessor's grant. A refusal is charged
-one MAC slot to its port in the deficit round robin, although it uses none.
-The caps ``max_rd`` and ``max_wr`` limit the operations of one slot that are
-granted and not yet answered upstream. A read counts from its grant to its R
-handshake, and a write from its grant to its B handshake. Maintenance
-operations are not capped. A new weight or cap applies to grants made after its
-command completes, and a cap is compared with the outstanding count at every
-grant. A cap lowered below the number of outstanding operations holds new
-grants of the slot until enough are answered.
+only by its trackers (32 reads and 16 writes per port, each held for its round
+trip). Reads
+alone, or full writes alone, from the four ports are granted one line per
+cycle when the memory answers within 8 cycles. At longer memory latencies the
+read trackers and the 64 outstanding downstream writes bound these rates. A
+request whose same-ID predecessor is of another slot or class, and which is
+merged before that predecessor's grant, is granted no earlier than eight cycles
+after that grant. A refusal is charged one MAC slot to its port in the
+deficit round robin, although it uses none, and within the port to its slot (or
+to the port's refusal list, for a request merged while its slot was being
+released). A port's refusals and its other requests take turns for the port's
+grants by slot. The caps ``max_rd`` and
+``max_wr`` limit the operations of one slot that are granted and not yet
+answered upstream. A read counts from its grant to its R handshake, and a write
+from its grant to its B handshake. Maintenance operations are not capped. A new
+weight or cap applies to grants made after its command completes, and a cap is
+compared with the outstanding count at every grant. A cap lowered below the
+number of outstanding operations holds new grants of the slot until enough are
+answered.
 
 The weighted share of a port is computed over a window of 10,000 cycles. The
 MAC pipeline offers one MAC slot per cycle, and in each cycle that slot is
@@ -462,9 +471,9 @@ seven cycles earlier, so that the engine's internal pipeline is not counted as
 waiting. The share of port p is therefore
 the sum over the cycles of the window in which p is backlogged of
 w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
-receives the MAC use of its normal grants in the window, and a refusal counts
-nothing. A grant is not visible at the ports. With nothing else waiting, a read
-or partial write appears on the downstream AR channel 12 cycles after its
+receives the MAC use of its normal grants in the window and one MAC slot for
+each refusal. A grant is not visible at the ports. With nothing else waiting, a
+read or partial write appears on the downstream AR channel 12 cycles after its
 grant, a full write on the AW channel 39 cycles after it, and the response to a
 refusal 3 cycles after it. Under load these delays only grow. Every port except
 the one flooding the engine must receive at least 90% of its share in every
@@ -1136,9 +1145,9 @@ the raw read is granted under the new key.
 A job's raw read is issued without waiting for any earlier job of the domain,
 except that after a FIXED result it waits until the corrected line has been
 taken for the write-back on its way into the MAC pipeline. That wait ends at
-most 206 cycles after the write-back's grant, plus one cycle for each line of a
-read granted after the write-back that enters the MAC pipeline ahead of it and
-up to 3 cycles for each key written by a ``key_load`` or ``slot_release`` in
+most 620 cycles after the write-back's grant, plus one cycle for each merge of
+a partial write granted after the write-back that enters the MAC pipeline ahead
+of it and up to 5 cycles for each key written by a ``key_load`` or ``slot_release`` in
 that time. Same-line order with the write-back is kept by the ordering rules.
 
 Seen from the ports, a write that arrives before the CMD write of ``correct`` does

@@ -426,11 +426,12 @@ not ready by its counts.
    * - Quantity
      - Monitor
    * - Source backlogged
-     - One of its lists holds an entry, and the list's slot is usable and
-       without a key-load hold. A port's Read list needs fewer outstanding reads
-       of the slot than ``max_rd``, and its Write and Partial lists fewer
-       outstanding writes than ``max_wr``. Maintenance lists are not capped,
-       and a write-back list must not be stale. The refusal list does not count
+     - One of its lists holds an entry that would be refused (its refusal
+       list, a list of an unusable slot or a stale write-back list), or one of
+       its lists holds an entry and the list's slot is usable and without a
+       key-load hold. A port's Read list needs fewer outstanding reads of the
+       slot than ``max_rd``, and its Write and Partial lists fewer outstanding
+       writes than ``max_wr``. Maintenance lists are not capped
    * - Owed
      - In every cycle, w_s divided by the sum of the weights of the backlogged
        sources, with the weights of ``regs_arb_src_weight`` (ports 0 to 3 and
@@ -439,8 +440,8 @@ not ready by its counts.
      - The MAC use of every normal pick in its pick cycle, after the
        operations table of the interface specification and the list classes of
        the design: 2 for a port's Partial list (OP_PWRITE), 0 for the
-       maintenance Partial list (OP_RAW) and 1 for every other list. A refusal
-       counts nothing
+       maintenance Partial list (OP_RAW) and 1 for every other list, and 1 for
+       every refusal
 
 The specification counts a request from seven cycles after its acceptance,
 which the arbiter cannot see. The monitor counts an entry from the cycle after
@@ -680,8 +681,9 @@ upstream masters always take their responses.
 
 The shares follow the definition of the interface specification, with every
 quantity taken from the handshakes as below. Each test starts by sending one
-request of every kind that it uses alone on the idle engine, and the delay from
-its arrival to its first handshake is its lone delay.
+request of every kind that it uses alone on the idle engine and checks that its
+first handshake comes no earlier than the specification's delay from grant to
+that handshake plus the seven cycles of the pipeline allowance.
 
 .. list-table::
    :header-rows: 1
@@ -696,10 +698,11 @@ its arrival to its first handshake is its lone delay.
      - The downstream AR of a read or partial write, the downstream AW of a
        full write and the upstream R or B of a refusal, matched by line
    * - Grant
-     - The first handshake less the lone delay of its kind less seven cycles.
-       A lone request is thus taken as granted seven cycles after its
-       arrival, the pipeline allowance of the specification, and the delay
-       from grant to first handshake is taken as fixed
+     - The first handshake less the specification's delay from grant to that
+       handshake with nothing else waiting: 12 cycles to the downstream AR, 39
+       to the downstream AW and 3 to the response of a refusal. Under load
+       these delays can only grow, so a grant is placed no earlier than it
+       happened and a wait is never counted short
    * - Backlogged
      - The port has a request that arrived at least seven cycles earlier and
        is not yet granted, and for a capped slot it has room under the cap.
@@ -910,10 +913,8 @@ model.
        other slots from every port at mean gaps of 7 and 3 cycles or back to
        back, at memory latencies of 10, 40 and 120 cycles. The first
        write-back's grant is taken as the FIXED read or its AW, whichever comes
-       first. The second raw read must reach the memory within 206 cycles of
-       it, or of its own CMD when later, plus one cycle per downstream read
-       sent from 8 cycles before the last RUNNING read and answered before that
-       AR, 3 cycles per key (two for each key load running then) and the 400
+       first. The second raw read must reach the memory within 620 cycles of
+       it, or of its own CMD when later, plus 5 cycles per key (two for each key load running then) and the 400
        cycles of ``raw_read_bound``. Both jobs end FIXED, and the first
        write-back holds the corrected line
    * - ``top_search_stale_sources``

@@ -1194,6 +1194,307 @@ task automatic test_groups_alone();
   drain(20000);
 endtask
 
+// two arrivals of different sources and lines merge in one cycle
+task automatic test_two_merges();
+  int first;
+  int second;
+  first  = add_request(0, OP_READ, 1, 64'hA000, 1);
+  second = add_request(1, OP_WRITE, 2, 64'hA001, 1);
+  run_cycles(6);
+  if (!reqs[first].merged || !reqs[second].merged) fail("arrivals not merged");
+  else if (reqs[first].t_merge != reqs[second].t_merge) fail("two ready arrivals merged apart");
+  if (reqs[first].seq > reqs[second].seq) fail("lane 1 took the older arrival");
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 90;
+    cfg[s].backlog = 16;
+    cfg[s].id_pool = -1;
+  end
+  run_cycles(3000);
+  $display("  two_merges: %0d cycles with two merges", merge_two_count);
+  if (merge_two_count < 100) fail("two merges in a cycle too rare under load");
+  drain(20000);
+endtask
+
+// lane 1 idles on a head of lane 0's line, and does not skip to a younger head
+task automatic test_lane1_line();
+  int first;
+  int same;
+  int other;
+  first = add_request(0, OP_WRITE, 1, 64'hB000, 1);
+  same  = add_request(1, OP_READ, 2, 64'hB000, 1);
+  other = add_request(2, OP_READ, 3, 64'hB001, 1);
+  run_cycles(8);
+  if (!reqs[first].merged || !reqs[same].merged || !reqs[other].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[same].t_merge != reqs[first].t_merge + 1) fail("same-line head not merged next");
+    if (reqs[other].t_merge != reqs[same].t_merge) fail("third head not merged beside it");
+  end
+  if (merge_lane1_idle_line == 0) fail("lane 1 never idled on a same-line head");
+  drain(2000);
+  expect_order('{first, same}, "same line over two lanes");
+endtask
+
+// lane 1 idles while lane 0's source shows an arrival as old as the other head
+task automatic test_lane1_next();
+  int head;
+  int behind;
+  int other;
+  head   = add_request(0, OP_READ, 1, 64'hC000, 1);
+  behind = add_request(0, OP_WRITE, 1, 64'hC001, 2);
+  other  = add_request(1, OP_READ, 2, 64'hC002, 1);
+  run_cycles(8);
+  if (!reqs[head].merged || !reqs[behind].merged || !reqs[other].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[other].t_merge == reqs[head].t_merge) fail("lane 1 overtook the next of lane 0");
+    if (reqs[other].t_merge != reqs[behind].t_merge) fail("lane 1 idle after the next merged");
+    if (reqs[other].seq < reqs[behind].seq) fail("tie not given to the lower source");
+  end
+  if (merge_lane1_idle_next == 0) fail("lane 1 never idled on the next arrival");
+  drain(2000);
+endtask
+
+// lane W and both merge lanes append in one cycle, W ahead in a shared list
+task automatic test_three_appends();
+  int three;
+  int shared;
+  three  = 0;
+  shared = 0;
+  cfg[0].enable = 1'b1;
+  cfg[0].rate = 90;
+  cfg[0].backlog = 16;
+  cfg[0].kinds = '{OP_READ};
+  cfg[0].line_pool = 3;
+  cfg[0].id_pool = -1;
+  for (int s = 1; s < NUM_PORTS; s++) begin
+    cfg[s].enable = 1'b1;
+    cfg[s].rate = 70;
+    cfg[s].backlog = 16;
+    cfg[s].id_pool = -1;
+  end
+  cpl_min = 2;
+  cpl_max = 12;
+  for (int i = 0; i < 6000; i++) begin
+    step();
+    if (optable_arb_append_valid == 3'b111) three++;
+    for (int k = 1; k < 3; k++) begin
+      if (optable_arb_append_valid[0] && optable_arb_append_valid[k] &&
+          optable_arb_append_list[0] == optable_arb_append_list[k]) begin
+        shared++;
+      end
+    end
+  end
+  $display("  three_appends: %0d cycles with three appends, %0d with W and a merge lane on one list",
+           three, shared);
+  if (three == 0) fail("three lanes never appended in one cycle");
+  if (shared == 0) fail("lane W and a merge lane never appended to one list");
+  drain(20000);
+endtask
+
+// A maintenance head stamped in the previous cycle is left to lane 0, and lane 1 takes it
+// once it is two cycles old.
+task automatic test_maint_fresh();
+  int port;
+  int maint;
+  int head;
+  int behind;
+  port  = add_request(0, OP_READ, 1, 64'hD000, 1);
+  maint = add_request(SRC_MAINT, OP_SCRUB, 2, 64'hD001, 0);
+  run_cycles(6);
+  if (!reqs[port].merged || !reqs[maint].merged) begin
+    fail("arrivals not merged");
+  end else if (reqs[maint].t_merge != reqs[port].t_merge + 1) begin
+    fail("fresh maintenance head not merged alone in the next cycle");
+  end
+  if (merge_lane1_idle_fresh == 0) fail("lane 1 never idled on a fresh maintenance head");
+  head   = add_request(0, OP_READ, 1, 64'hD010, 2);
+  behind = add_request(0, OP_READ, 1, 64'hD011, 3);
+  maint  = add_request(SRC_MAINT, OP_SCRUB, 2, 64'hD012, 0);
+  run_cycles(6);
+  if (!reqs[head].merged || !reqs[behind].merged || !reqs[maint].merged) begin
+    fail("arrivals not merged");
+  end else begin
+    if (reqs[behind].t_merge != reqs[head].t_merge + 1) fail("port arrivals not merged in turn");
+    if (reqs[maint].t_merge != reqs[behind].t_merge) begin
+      fail("maintenance head two cycles old not taken by lane 1");
+    end
+  end
+  drain(2000);
+endtask
+
+// exactly two free entries take two arrivals in one cycle, and a full table takes none
+task automatic test_alloc_two();
+  int ids[$];
+  int first;
+  int second;
+  int late;
+  completions_on = 1'b0;
+  trk_share = 1'b1;
+  for (int i = 0; i < NUM_OPS - 2; i++) begin
+    ids.push_back(add_request(i % NUM_PORTS, OP_READ, (i % 8) + 1, 64'hE000 + i, i % 16));
+    if (i % 2) step();
+  end
+  run_cycles(300);
+  if (live_count != NUM_OPS - 2) fail($sformatf("%0d operations live, not all but two", live_count));
+  first  = add_request(0, OP_READ, 1, 64'hE800, 20);
+  second = add_request(1, OP_WRITE, 2, 64'hE801, 20);
+  late   = add_request(2, OP_READ, 3, 64'hE802, 20);
+  run_cycles(20);
+  if (!reqs[first].merged || !reqs[second].merged) begin
+    fail("arrivals not merged into the last two entries");
+  end else begin
+    if (reqs[first].t_merge != reqs[second].t_merge) fail("last two entries taken apart");
+  end
+  if (reqs[late].merged) fail("arrival merged into a full table");
+  drain(20000);
+endtask
+
+// A port's refusals and its normal work share its grants by slot. Refusals of an unbound slot
+// take the turns of that slot, and refusals on the refusal list take turns with a quantum of one.
+task automatic test_refuse_share();
+  longint refused_before;
+  longint refused;
+  longint normal;
+  real port_ratio;
+  real slot_ratio;
+  saturate_ports('{});
+  cfg[1].slots = '{10, 11};
+  cfg[1].backlog = 32;
+  cfg[1].enable = 1'b1;
+  cfg[2].enable = 1'b1;
+  slot_usable[10] = 1'b0;
+  run_cycles(1000);
+  refused_before = kind_count[1][OP_READ] - src_cost[1];
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  refused = kind_count[1][OP_READ] - src_cost[1] - refused_before;
+  normal = src_cost[1];
+  port_ratio = share(refused + normal, src_cost[2]);
+  slot_ratio = share(refused, normal);
+  $display("  refuse_share: unbound slot, port 1 refused %0d and granted %0d, port 2 granted %0d",
+           refused, normal, src_cost[2]);
+  if (port_ratio < 0.9 || port_ratio > 1.1) fail("port 1 with refusals off its share");
+  if (slot_ratio < 0.85 || slot_ratio > 1.15) fail("refusals and grants of port 1 off equal shares");
+
+  // Entries merged while the slot closes join the refusal list of port 1. The slot and list
+  // deficits reach a0 and a1 a pick late, so the weights are measured with port 1 alone.
+  cfg[2].enable = 1'b0;
+  slot_closing[10] = 1'b1;
+  slot_weight[11] = WEIGHT_W'(3);
+  run_cycles(1000);
+  for (int s = 0; s < NUM_SRCS; s++) src_cost[s] = 0;
+  refused_before = kind_count[1][OP_READ];
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  refused = kind_count[1][OP_READ] - src_cost[1] - refused_before;
+  normal = src_cost[1];
+  slot_ratio = share(normal, refused);
+  $display("  refuse_share: refusal list, port 1 alone refused %0d and granted %0d", refused, normal);
+  if (slot_ratio < 2.5 || slot_ratio > 3.5) fail("slot of weight 3 beside the refusal list off 3:1");
+  slot_closing[10] = 1'b0;
+  slot_usable[10] = 1'b1;
+  drain(20000);
+endtask
+
+// A slot at its cap stays in the candidate registers as a late candidate and is picked in the
+// cycle after the answer that returns its room, not when the room has passed through a0 and a1.
+task automatic test_cap_room_pick();
+  int gaps[$];
+  saturate_ports('{});
+  cfg[0].slots = '{5};
+  cfg[0].enable = 1'b1;
+  slot_max_rd[5] = CAP_W'(1);
+  run_cycles(200);
+  for (int k = 0; k < 10; k++) begin
+    longint done_at;
+    rdone_hold[5] = 1'b1;
+    run_cycles(30);
+    rdone_hold[5] = 1'b0;
+    done_at = -1;
+    for (int i = 0; i < 100; i++) begin
+      step();
+      if (done_at < 0 && rdone_valid[0] && rdone_slot[0] == SLOT_W'(5)) done_at = cycle;
+      if (done_at >= 0 && arb_optable_pick_valid && !arb_optable_pick_refuse &&
+          arb_optable_pick_list.slot == SLOT_W'(5)) begin
+        gaps.push_back(int'(cycle - done_at));
+        break;
+      end
+    end
+  end
+  if (gaps.size() != 10) begin
+    fail("capped slot not picked after its room returned");
+  end else begin
+    int longest;
+    longest = 0;
+    foreach (gaps[i]) if (gaps[i] > longest) longest = gaps[i];
+    $display("  cap_room_pick: answer to pick at most %0d cycles in 10 returns", longest);
+    foreach (gaps[i]) if (gaps[i] != 2) fail("capped slot not picked in the cycle its room returned");
+  end
+  drain(20000);
+endtask
+
+// A late candidate that has room again but fails on the meter or the tweak block still counts
+// as a candidate of its source, and one without cap room counts as none.
+task automatic test_late_meter();
+  int meter_held;
+  int block_held;
+  int no_room;
+  saturate_ports('{1});
+  cfg[0].slots = '{5};
+  cfg[0].enable = 1'b1;
+  cfg[1].enable = 1'b1;
+  slot_max_rd[5] = CAP_W'(1);
+  done_max = 3;
+  meter_held = 0;
+  block_held = 0;
+  no_room = 0;
+  for (int i = 0; i < 6000; i++) begin
+    smie_arb_cand_t cand;
+    bit room;
+    tweak_block = ($urandom_range(9) == 0);
+    step();
+    cand = u_arb.source_cand_a2_q[0];
+    if (!cand.valid || !cand.late) continue;
+    room = u_arb.cap_rd_ok_a2[5] && u_arb.credit_ar_ok_a2;
+    if (!room) begin
+      no_room++;
+      if (u_arb.req_backlog_a2[0]) fail("late candidate without room counted as a candidate");
+    end else if (!u_arb.normal_gate_a2) begin
+      if (tweak_block) block_held++;
+      else meter_held++;
+      if (!u_arb.req_backlog_a2[0]) fail("late candidate held by the meter counted as none");
+      if (u_arb.req_eligible_a2[0]) fail("late candidate eligible while the meter is empty");
+    end
+  end
+  tweak_block = 1'b0;
+  $display("  late_meter: late with room held by the meter %0d, by the tweak block %0d, without room %0d cycles",
+           meter_held, block_held, no_room);
+  if (meter_held < 5) fail("too few late candidates held by the meter");
+  if (no_room < 100) fail("too few late candidates without room");
+  drain(20000);
+endtask
+
+// One port of reads alone is picked in nearly every cycle while each AR credit takes 24 cycles
+// from the grant to its return, which needs more than 16 credits.
+task automatic test_credit_alone();
+  real rate;
+  saturate_ports('{});
+  ar_credit_delay = 24;
+  cfg[0].enable = 1'b1;
+  run_cycles(1000);
+  stat_on = 1'b1;
+  run_cycles(4000);
+  stat_on = 1'b0;
+  rate = share(src_cost[0], 4000);
+  $display("  credit_alone: %0d reads in 4000 cycles, rate %0.3f", src_cost[0], rate);
+  if (rate < 0.95) fail("reads alone below 0.95 picks per cycle with 32 AR credits");
+  drain(20000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1228,6 +1529,16 @@ task automatic run_test(string name);
     "pwrite_alone": test_pwrite_alone();
     "groups_alone": test_groups_alone();
     "pwrite_vs_read": test_pwrite_vs_read();
+    "refuse_share": test_refuse_share();
+    "cap_room_pick": test_cap_room_pick();
+    "late_meter": test_late_meter();
+    "credit_alone": test_credit_alone();
+    "two_merges": test_two_merges();
+    "lane1_line": test_lane1_line();
+    "lane1_next": test_lane1_next();
+    "three_appends": test_three_appends();
+    "maint_fresh": test_maint_fresh();
+    "alloc_two": test_alloc_two();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
