@@ -373,6 +373,7 @@ module smie_crypto_tb;
     int unsigned block_left;
     int unsigned input_start;
     int unsigned input_bound;
+    int unsigned wtag_wait;
     logic [NUM_INPUTS-1:0] valid;
 
     // keys and generations, loaded while the mac copy is blocked
@@ -452,13 +453,15 @@ module smie_crypto_tb;
     block_left = (mode == MODE_BLOCKED) ? BLOCKED_START : 0;
     input_start = cycle;
     input_bound = BLOCKED_START + CYCLES_PER_LINE * count;
+    wtag_wait = 0;
     while ((valid != '0 || pending[0].size() + pending[1].size() + pending[2].size() > 0)
            && (cycle - input_start) < input_bound) begin
       int unsigned taken;
       int unsigned highest;
       @(posedge clk);
 
-      // handshakes of the edge just taken
+      // handshakes of the edge just taken, a write tag that has waited 16 cycles going ahead of
+      // a returned line
       taken   = 0;
       highest = NUM_INPUTS;
       for (int s = NUM_INPUTS - 1; s >= 0; s--) begin
@@ -466,6 +469,7 @@ module smie_crypto_tb;
           highest = s;
         end
       end
+      if (highest == 1 && input_valid[2] && wtag_wait >= 16) highest = 2;
       for (int s = 0; s < NUM_INPUTS; s++) begin
         if (input_valid[s] && input_ready[s]) begin
           taken++;
@@ -474,6 +478,8 @@ module smie_crypto_tb;
           valid[s] = 1'b0;
         end
       end
+      if (input_valid[2] && !input_ready[2]) wtag_wait++;
+      else wtag_wait = 0;
       mac_back_to_back += (taken > 0 && mac_expect.size() > 1
           && mac_expect[mac_expect.size()-2].accept_cycle == cycle - 1) ? 1 : 0;
       if (keystore_mac_block) begin
