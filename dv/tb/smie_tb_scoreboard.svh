@@ -58,6 +58,10 @@ class smie_scoreboard;
   bit                            dn_rd_error      [smie_line_addr_t];
   bit                            dn_wr_error      [smie_line_addr_t];
   smie_mem_line_t                alts             [smie_line_addr_t]     [$];
+  // Data of every write that arrived since the last reset. A reset can lose a later write of
+  // the line after an earlier one has landed, and that earlier line may carry a tag of a key the
+  // slot has had since, so only its data is compared.
+  bit [511:0]                    written          [smie_line_addr_t]     [$];
   longint                        r_start          [               4];
   int                            errors;
   int                            open_count;
@@ -172,6 +176,7 @@ class smie_scoreboard;
       t.old_line = model.peek(t.line);
       t.exp = model.write(t.slot, t.line, t.data, t.strb);
       t.new_line = model.peek(t.line);
+      written[t.line].push_back(t.new_line.data);
     end else begin
       t.exp = model.read(t.slot, t.line);
     end
@@ -434,6 +439,8 @@ class smie_scoreboard;
         bit ok = 1'b0;
         if (alts.exists(lines[i]))
           foreach (alts[lines[i]][k]) if (alts[lines[i]][k] == d) ok = 1'b1;
+        if (written.exists(lines[i]))
+          foreach (written[lines[i]][k]) if (written[lines[i]][k] == d.data) ok = 1'b1;
         if (!ok && model.last_writer.exists(lines[i])) begin
           int s = model.last_writer[lines[i]];
           ok = model.usable(s) && model.tag_of(s, lines[i], d.data) == d.tag;
@@ -444,6 +451,7 @@ class smie_scoreboard;
       end
     end
     alts.delete();
+    written.delete();
   endfunction
 
   // a fuzzy line must hold one of its outcomes, and the model then follows memory
