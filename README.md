@@ -162,7 +162,7 @@ targets are the requirements' figures.
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 620 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs (seed 160) | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.152 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 1c96924, 2026-12-21 | at most 30 minutes | 23.4 minutes, 131.2 CPU minutes (test 69.2, planted faults 53.4), with a paused layout and a niced proof run beside it | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 03505bc, 2026-12-22 | at most 30 minutes | 19.3 minutes, 106.0 CPU minutes (test 56.2, planted faults 40.9), with a niced synthesis run beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figures come from a grant monitor bound to the arbiter, which
@@ -395,30 +395,29 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit 1c96924 `make test` (run by `.ci/run`) ends with 125,692 passed and
-0 failed checks, and no test is listed as failing. The unit testbenches count
-individual checks (crypto 99,304, key store and registers 25,291, correction
-search 634, register header 218) or tests (ingress and downstream port 24, op
-table and arbiter 32 on each of two seeds, write path and read verifier 17),
-and the top-level suite counts 113 tests on the default build and 27 on the
-minimal build. `make lint` and `make elab` are
-clean on both builds. The false-correction bound of `doc/collision.rst` is
-3.1e-17, 9.0e-15 and 1.7e-12 for weight limits 1, 2 and 3, computed from the
-formula on that page with no make target.
+On commit 03505bc `make test` (run by `.ci/run`) ends with 125,676 passed and
+0 failed checks, with `top_cap_return` listed as failing. The unit testbenches
+count individual checks (crypto 99,256, key store and registers 25,289,
+correction search 634, register header 218) or tests (ingress and downstream
+port 24, op table and arbiter 42 on each of two seeds, write path and read
+verifier 17), and the top-level suite counts 124 runs on the default build and
+31 on the minimal build. `make lint` and `make elab` are clean on both builds.
+The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
+1.7e-12 for weight limits 1, 2 and 3, computed from the formula on that page
+with no make target.
 
-On commit 1c96924 `make coverage` measures 100.0% of the counted lines (2,742) and 100.0% of the
-branches (1,075) of `rtl/*.sv` over every test suite, after one waiver with its
-reason in `dv/coverage_waivers.txt`, and every one of the
-30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's
-block and branch counters, as `doc/testplan.rst` defines them. Expression and
-toggle coverage are not measured. `make formal` runs nine proofs: the FIFO, the
-read order, the ready lists, the wake stages, the key use count, the fault
-queue, the arbiter group, the maintenance pick and the whole op table (answer
-order per line and per ID, single answers, the list bound and the merge into a
-freed entry, at 4 entries and 2 slots), every one unbounded, at the sizes
-listed in `doc/testplan.rst`. `make mutants` kills 46 of the 49 planted faults
-with the one test each row names. M26 is proved equivalent and M29 and M58 are
-waived. These figures are from the `.ci/run` of commit 1c96924.
+On commit 03505bc `make coverage` measures 100.0% of the counted lines (2,877)
+and 100.0% of the branches (1,119) of `rtl/*.sv` over every test suite, after
+one waiver with its reason in `dv/coverage_waivers.txt`, and every one of the
+30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's block
+and branch counters, as `doc/testplan.rst` defines them. Expression and toggle
+coverage are not measured. `make formal` runs ten proofs, every one unbounded:
+the FIFO, the read order, the ready lists, the wake stages, the key use count,
+the fault queue, the arbiter group, the arbiter source choice, the maintenance
+pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
+`make mutants` kills 43 of the 46 planted faults of the table with the one test
+each row names, M26 is proved equivalent and M29 and M58 are waived (figures of
+the `.ci/run` of commit 03505bc).
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
