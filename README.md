@@ -180,18 +180,17 @@ and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
 Synthesis). Ports carry the budgets of `syn/constraint.sdc` given there, so a
 path from a port starts 500 ps into the cycle. Run
-on commit d368f68, whose RTL is older than this tree's (the register block,
-fault queue, ingress, write path, downstream port, op table, arbiter and MAC
-input have changed since), the whole design had
-1,595,390 cells and 52 RAM macros in 224,283 µm², with a worst setup slack of
-+567.7 ps at WC and +1,293.3 ps at BC, and no negative setup path. Hold slack
-before the clock tree is built is +47.7 ps at WC and -2.0 ps at BC, taken with
-a minimum output delay of 0 ps. It is reported only, because hold is repaired
+on commit f0c377a, whose RTL is that of this tree, the whole design has
+1,763,929 cells and 52 RAM macros in 241,873 µm², with a worst setup slack of
++506.6 ps at WC (the ingress arrival pointer into the initializer's run line)
+and +1,378.5 ps at BC, and no negative setup path. Hold slack before the clock
+tree is built is +41.9 ps at WC and -5.8 ps at BC, with the minimum output
+delay of -50 ps. It is reported only, because hold is repaired
 after placement. The run
-(`make synth SYN_JOBS=8`) took 66 minutes on 8 cores beside other builds, of
-which the op table's unit run took 61 minutes and stitching and timing 4. Every netlist carries the RTL stamp of
+(`make synth SYN_JOBS=4`) took 114 minutes beside other builds. Every netlist carries the RTL stamp of
 `syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
-differs from the tree.
+differs from the tree. The unit table below is of commit d368f68 and has not
+been redone for this tree.
 
 | Unit instance | Cells | Area (µm²) | RAM macros | Worst setup slack into the unit | Worst path |
 |---|---|---|---|---|---|
