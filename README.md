@@ -427,16 +427,14 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. No test is listed.
+pass fails the run until it is removed from the list. One test is listed.
 
-- `top_rate_weights` fails and is listed in `dv/known_issues.txt`. With reads
-  alone and port weights 1, 1, 1 and 4, port 3's reads are granted within the
-  seven-cycle pipeline allowance of the specification, so the share measured at
-  the ports counts port 3 as backlogged in about a quarter of the cycles while
-  it takes 0.56 of the MAC. Ports 0 to 2 then receive 0.50 to 0.55 of the share
-  the specification's per-cycle definition owes them (seed 303), although each
-  receives 0.14 of the MAC, its share with all four ports backlogged. With
-  weights 2, 4, 4 and 4 every port receives at least 0.97 of its share.
+- `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
+  slot has a read cap of 4, receives 0.640 of the share owed over the cycles in
+  which it has room under its cap (seed 306), against at least 0.90. A read
+  whose room has returned is granted at the earliest three cycles after the
+  upstream R handshake that returns it, and then waits for its turn among the
+  ports (`doc/design_review.rst`, row 36).
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
   specification counts it from seven cycles after acceptance. With two merge
