@@ -12,10 +12,12 @@ KEYSTORE_RTL := \
   rtl/smie_ram_1p.sv \
   rtl/smie_keystore_keyuse.sv \
   rtl/smie_keystore.sv \
+  rtl/smie_regs_cmd.sv \
   rtl/smie_regs.sv \
   rtl/chk/smie_keystore_chk.sv \
   rtl/chk/smie_keystore_bind.sv \
   rtl/chk/smie_regs_chk.sv \
+  rtl/chk/smie_regs_cmd_chk.sv \
   rtl/chk/smie_regs_bind.sv
 
 # name:top:parameters, the minimal build has no search copy

@@ -12,6 +12,7 @@ rtl/smie_tweak.sv
 rtl/smie_mac.sv
 rtl/smie_keystore_keyuse.sv
 rtl/smie_keystore.sv
+rtl/smie_regs_cmd.sv
 rtl/smie_regs.sv
 rtl/smie_ingress_lowest.sv
 rtl/smie_ingress_order.sv

@@ -3,6 +3,7 @@ rtl/chk/smie_mac_chk.sv
 rtl/chk/smie_tweak_chk.sv
 rtl/chk/smie_keystore_chk.sv
 rtl/chk/smie_regs_chk.sv
+rtl/chk/smie_regs_cmd_chk.sv
 rtl/chk/smie_ingress_chk.sv
 rtl/chk/smie_dnport_chk.sv
 rtl/chk/smie_optable_chk.sv
