@@ -66,7 +66,7 @@ Units
      - ``smie_faultq``
      - Per-domain record queues, two filing ports, overflow and drop counters
    * - Registers
-     - ``smie_regs``, ``smie_regs_pkg``
+     - ``smie_regs``, ``smie_regs_cmd``, ``smie_regs_pkg``
      - APB slave, eight pages, command sequencing, interrupts
    * - Maintenance source, initializer, scrubber, correction search
      - ``smie_maint``, ``smie_init``, ``smie_scrub``, ``smie_search`` and
@@ -797,6 +797,41 @@ cycle), and the key store writes the copies for one slot at a time with the
 block protocol above. A release then waits for the op table's live report of its
 slot, and the query visits the releasing slots in turn. The key store reports at
 most one completion per cycle, naming the page.
+
+Register block
+--------------
+
+``smie_regs`` is the APB slave. It decodes the page and offset, registers the
+read data and error at every clock edge with PSEL high, and holds the interrupt
+enable and line, the popped fault record and the correction result and flips of
+each page, and the host registers. ``smie_regs_cmd`` is instantiated in it and
+holds the command registers of every page (``CMD``, ``CMD_STATUS``, the
+``ARG_*`` registers, the key staging words and ``SLOT_STATUS``). It returns
+their read data to the read multiplexer of ``smie_regs`` in the same cycle, and
+it sequences the commands. A CMD write sets the page busy and hands the command
+to one of three paths by its opcode.
+
+=====================  ===========================================================
+Path                   Commands and hand-over
+=====================  ===========================================================
+Key store              KEY_LOAD, SLOT_BIND and SLOT_RELEASE. One page per cycle,
+                       round robin, is loaded into a valid and ready register
+                       towards the key store, and its key staging words are
+                       cleared in the same cycle. The page stays busy until the
+                       key store reports the completion that names it.
+Local                  PORT_WEIGHT, FAULT_POP and every other opcode, which
+                       completes with BAD_ARG. One command is taken at a time,
+                       round robin, and keeps its page busy for three more
+                       cycles before the next one is taken, because a pop reaches
+                       the count and head of the fault queue a cycle or two
+                       after it is taken.
+Jobs                   INIT_RANGE, CORRECT and SCRUB_REGION, checked in the order
+                       of their CMD writes (see `Job commands`_)
+=====================  ===========================================================
+
+In the cycle a command is taken, an accepted PORT_WEIGHT writes the source weight
+in ``smie_regs``, FAULT_POP loads the fault record of its page, and an accepted
+CORRECT sets the correction result of its page to RUNNING.
 
 Maintenance source
 ------------------

@@ -364,7 +364,7 @@ the run that lays it out.
 | `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_rverify`, `smie_dnport` (also `smie_wpath`, `tweak_rest`) | yes |
-| `smie_regs` | whole | yes |
+| `smie_regs`, `smie_regs_cmd` | `smie_regs` | routed only before `smie_regs_cmd` was split out |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
