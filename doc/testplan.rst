@@ -1517,13 +1517,15 @@ have no cycle watchdog, so there the bounds are the only limit on a stall.
    * - ``test-ingress``
      - ``smie_ingress_tb`` with ``smie_dnport_utb``: ``smie_ingress`` and
        ``smie_dnport``
-     - 24 tests: ``single_read``, ``read_errors``, ``writes``, ``read_order``,
+     - 25 tests: ``single_read``, ``read_errors``, ``writes``, ``read_order``,
        ``write_order``, ``bursts``, ``w_before_aw``, ``w_after_read``,
        ``backpressure``, ``enable``, ``tracker_limits``, ``arrival_order``,
        ``dnport_reads``, ``dnport_read_limit``, ``dnport_writes``,
        ``dnport_write_limit``, ``dnport_mac_stall``, ``dnport_write_error``,
        ``burst_mixed``, ``same_id_stream``, ``reset_mid_traffic``,
-       ``random_traffic``, ``tracker_hold`` and ``dnport_reset``
+       ``random_traffic``, ``tracker_hold``, ``dnport_reset`` and ``w_rate``.
+       ``w_rate`` holds WVALID high for eight line beats with the write path
+       always ready and requires one beat per cycle
    * - ``test-optarb``
      - ``smie_optarb_tb``: ``smie_optable`` and ``smie_arb``
      - See below
@@ -1646,6 +1648,13 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
    * - ``pwrite_vs_read``
      - A weight-1 port of partial writes and a weight-1 port of reads, both
        saturating, receive MAC slots within 5% of each other over 10,000 cycles
+   * - ``alloc_one``
+     - With all 256 entries live and two arrivals of different ports waiting,
+       one completion lets exactly one of them merge, the older one
+   * - ``refuse_wback``
+     - Refusals of port 0 for a closing slot are granted as refusals while a
+       write-back of slot 0 is held in its list, and the write-back is granted
+       normally once the hold ends
 
 ``wake_rotate`` parks 24 reads of one list on a held slot behind reads and
 writes of their own lines. Completions then release one of them alone, which

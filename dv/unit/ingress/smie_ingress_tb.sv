@@ -1114,6 +1114,51 @@ module smie_ingress_tb;
     check(write_count == 7, "seven write arrivals");
   endtask
 
+  // a port alone takes one line beat per cycle while the write path empties its w register
+  task automatic test_w_rate();
+    localparam int unsigned BEATS = 8;
+    int unsigned taken;
+    int unsigned first;
+    int unsigned last;
+    int unsigned start;
+    for (int k = 0; k < int'(BEATS); k++) begin
+      aw_send(8'(k), line_addr(34'h2_0000 + 34'(k), 0), '0, 6'd3);
+    end
+
+    // w valid held high, a new beat after every handshake
+    @(negedge clk);
+    s_axi_wdata  = pattern(300);
+    s_axi_wstrb  = '1;
+    s_axi_wlast  = 1'b1;
+    s_axi_wvalid = 1'b1;
+    taken = 0;
+    first = 0;
+    last  = 0;
+    start = cycle;
+    while (taken < BEATS && (cycle - start) < TIMEOUT) begin
+      #1;
+      if (s_axi_wready) begin
+        if (taken == 0) first = cycle;
+        last = cycle;
+        taken++;
+      end
+      @(posedge clk);
+      #1;
+      s_axi_wdata  = pattern(300 + taken);
+      s_axi_wvalid = taken < BEATS;
+      @(negedge clk);
+    end
+    check_wait(taken == BEATS, "w_rate: wait for the beats", start);
+    check(last - first == BEATS - 1, $sformatf(
+          "%0d beats took %0d cycles, not one per cycle", BEATS, last - first + 1));
+
+    wait_cycles(4);
+    check(wbeats.size() == BEATS, $sformatf("%0d beats reached the write path", wbeats.size()));
+    for (int k = 0; k < wbeats.size() && k < int'(BEATS); k++) begin
+      check(wbeats[k].data == pattern(300 + k), $sformatf("beat %0d data in order", k));
+    end
+  endtask
+
   smie_dnport_utb u_dn (
       .clk  (clk),
       .rst_n(rst_n),
@@ -1121,7 +1166,7 @@ module smie_ingress_tb;
   );
 
   // in the order of the full run, +test=<name> runs one of them
-  localparam int NUM_TESTS = 24;
+  localparam int NUM_TESTS = 25;
   string test_names[NUM_TESTS] = '{
       "single_read",
       "read_errors",
@@ -1146,7 +1191,8 @@ module smie_ingress_tb;
       "reset_mid_traffic",
       "random_traffic",
       "tracker_hold",
-      "dnport_reset"
+      "dnport_reset",
+      "w_rate"
   };
 
   initial begin
@@ -1188,7 +1234,8 @@ module smie_ingress_tb;
         20: test_reset_mid_traffic();
         21: test_random_traffic();
         22: test_tracker_hold();
-        default: test_dn_reset();
+        23: test_dn_reset();
+        default: test_w_rate();
       endcase
       wait_cycles(5);
       errors += u_dn.errors;

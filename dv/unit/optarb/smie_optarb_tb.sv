@@ -1112,7 +1112,9 @@ module smie_optarb_tb;
         "lane1_next",
         "three_appends",
         "maint_fresh",
-        "alloc_two"
+        "alloc_two",
+        "alloc_one",
+        "refuse_wback"
     }
     :
     '{name};

@@ -1351,6 +1351,63 @@ task automatic test_alloc_two();
   drain(20000);
 endtask
 
+// one free entry takes one of two waiting arrivals, the older one
+task automatic test_alloc_one();
+  int first;
+  int second;
+  completions_on = 1'b0;
+  trk_share = 1'b1;
+  for (int i = 0; i < NUM_OPS; i++) begin
+    void'(add_request(i % NUM_PORTS, OP_READ, (i % 8) + 1, 64'hE000 + i, i % 16));
+    if (i % 2) step();
+  end
+  run_cycles(300);
+  if (live_count != NUM_OPS) fail($sformatf("%0d operations live, not all", live_count));
+  first  = add_request(0, OP_READ, 1, 64'hE900, 20);
+  second = add_request(1, OP_WRITE, 2, 64'hE901, 20);
+  run_cycles(20);
+  if (reqs[first].merged || reqs[second].merged) fail("arrival merged into a full table");
+
+  // reads complete on one port, so one cycle of completions frees exactly one entry
+  completions_on = 1'b1;
+  step();
+  completions_on = 1'b0;
+  if (live_count != NUM_OPS - 1) fail($sformatf("%0d operations live, not all but one", live_count));
+  run_cycles(20);
+  if (!reqs[first].merged) fail("older arrival not merged into the free entry");
+  if (reqs[second].merged) fail("two arrivals merged into one free entry");
+  drain(20000);
+endtask
+
+// refusals of port 0 pass a write-back of slot 0 that the keystore holds
+task automatic test_refuse_wback();
+  int wback;
+  int refused[$];
+  slot_hold[0] = 1'b1;
+  wback = add_request(SRC_MAINT, OP_WBACK, 0, 64'hF000, 0, 1);
+  run_cycles(10);
+  if (!reqs[wback].merged) fail("write-back not merged");
+  slot_closing[5] = 1'b1;
+  slot_usable[5]  = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    refused.push_back(add_request(0, OP_READ, 5, 64'hF100 + i, i));
+    step();
+  end
+  foreach (refused[i]) wait_picked(refused[i], 100);
+  foreach (refused[i]) begin
+    if (reqs[refused[i]].picked && !reqs[refused[i]].refused) begin
+      fail($sformatf("request %0d of a closing slot granted", refused[i]));
+    end
+  end
+  if (reqs[wback].picked) fail("held write-back picked");
+  slot_hold[0]    = 1'b0;
+  slot_closing[5] = 1'b0;
+  slot_usable[5]  = 1'b1;
+  wait_picked(wback, 100);
+  if (reqs[wback].refused) fail("write-back refused on a usable slot");
+  drain(2000);
+endtask
+
 // A port's refusals and its normal work share its grants by slot. Refusals of an unbound slot
 // take the turns of that slot, and refusals on the refusal list take turns with a quantum of one.
 task automatic test_refuse_share();
@@ -1539,6 +1596,8 @@ task automatic run_test(string name);
     "three_appends": test_three_appends();
     "maint_fresh": test_maint_fresh();
     "alloc_two": test_alloc_two();
+    "alloc_one": test_alloc_one();
+    "refuse_wback": test_refuse_wback();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

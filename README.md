@@ -549,7 +549,7 @@ pass fails the run until it is removed from the list. No test is listed.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 46 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+- Of the 56 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
   equivalent with eqy (`dv/mutants/eqy/run.sh M26`, rerun after the ingress
   tracker change) and two are waived with their reasons (M29 and M58, loops
   that run one pass past the array ends of the arbiter's last stage). Ten rows
@@ -559,7 +559,9 @@ pass fails the run until it is removed from the list. No test is listed.
   draws added rows for the new op table, arbiter, search, initializer,
   scrubber and maintenance source. Rows M55, M56 and M61 left the table
   because the two merge lanes and the shared refusal turns removed their
-  lines, and no row has been drawn yet from the new lines of the merge, the
+  lines. Rows M63 to M72 were chosen, not drawn, on the second merge lane, the
+  refusal lists and append lanes, the W register and the clear of
+  `FAULT_STATUS`, and no row has been drawn yet from the new lines of the
   arbiter and the MAC input.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
