@@ -185,6 +185,8 @@ module smie_tb_grant_mon
     if (normal) begin
       got_total[src_of(pick)] += longint'(cost_of(pick));
       check_pick(pick);
+      if (src_of(pick) != int'(SRC_MAINT) && class_of(pick) == int'(CLASS_READ))
+        read_picks[slot_of(pick)].push_back(cycle);
     end else if (live && arb_optable_pick_valid === 1'b1) begin
       got_total[src_of(pick)] += 1;
     end

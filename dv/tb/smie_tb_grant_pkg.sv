@@ -23,6 +23,7 @@ package smie_tb_grant_pkg;
   longint refusals;
   longint appends       [3];
   longint append_cycle  [NUM_SRCS][$];
+  longint read_picks    [NUM_SLOTS][$];
   int     faults;
   string  first_fault;
   int     unready_picks;
@@ -37,6 +38,7 @@ package smie_tb_grant_pkg;
       backlog_late[s]  = '{0};
       append_cycle[s].delete();
     end
+    for (int s = 0; s < NUM_SLOTS; s++) read_picks[s].delete();
     first_cycle   = -1;
     picks         = 0;
     refusals      = 0;

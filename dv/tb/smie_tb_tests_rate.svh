@@ -1,6 +1,7 @@
 // an upstream request, with its grant placed from the first handshake it causes
 class smie_rate_op;
   int              port;
+  int              slot;
   int              kind;
   int              cost;
   int              id;
@@ -10,6 +11,7 @@ class smie_rate_op;
   longint          first     = -1;
   longint          answer    = -1;
   longint          grant     = -1;
+  bit      [  1:0] resp;
 endclass
 
 // weighted shares of the ports per cycle, taken from the upstream and downstream handshakes
@@ -27,6 +29,11 @@ class smie_rate_meter;
   int              ready_delay        = 7;
   int              lag          [4]   = '{12, 39, 12, 3};
   int              quickest     [4]   = '{-1, -1, -1, -1};
+  int              slot_cap     [int];
+  int              slot_port    [int];
+  longint          slot_grants  [int][$];
+  int              grant_offset       = 2;
+  bit              charge_refusals;
   bit              recording;
   smie_rate_op     ops          [$];
   smie_rate_op     open         [4][2][int][$];
@@ -50,6 +57,7 @@ class smie_rate_meter;
     if (!recording) return;
     op = new();
     op.port = t.port;
+    op.slot = t.slot;
     op.is_write = t.is_write;
     op.id = int'(t.id);
     op.line = t.line;
@@ -64,9 +72,10 @@ class smie_rate_meter;
     if (op.kind != REFUSED) by_line[op.line] = op;
   endfunction
 
-  function void answered(int port, bit is_write, int id);
+  function void answered(int port, bit is_write, int id, bit [1:0] resp);
     if (!open[port][is_write].exists(id) || open[port][is_write][id].size() == 0) return;
     open[port][is_write][id][0].answer = env.ctl.cycle;
+    open[port][is_write][id][0].resp = resp;
     void'(open[port][is_write][id].pop_front());
   endfunction
 
@@ -77,9 +86,9 @@ class smie_rate_meter;
       for (int p = 0; p < 4; p++) begin
         if (env.up_vif[p].rvalid === 1'b1 && env.up_vif[p].rready === 1'b1 &&
             env.up_vif[p].rlast === 1'b1)
-          answered(p, 1'b0, int'(env.up_vif[p].rid));
+          answered(p, 1'b0, int'(env.up_vif[p].rid), env.up_vif[p].rresp);
         if (env.up_vif[p].bvalid === 1'b1 && env.up_vif[p].bready === 1'b1)
-          answered(p, 1'b1, int'(env.up_vif[p].bid));
+          answered(p, 1'b1, int'(env.up_vif[p].bid), env.up_vif[p].bresp);
       end
     end
   endtask
@@ -104,14 +113,30 @@ class smie_rate_meter;
   // The first handshake of a request is its downstream AR (read, partial write), its downstream
   // AW (full write) or its upstream answer (refusal), which the specification places 12, 39 and
   // 3 cycles after the grant on an idle engine. Every grant is placed that far before it.
+  // A request that was answered with SLVERR and never reached the memory was refused, also
+  // when the scoreboard allowed either outcome.
   function void match();
+    int taken[int];
     foreach (env.ddr.rd_trace[i]) take_first(env.ddr.rd_trace[i]);
     foreach (env.ddr.wr_trace[i]) take_first(env.ddr.wr_trace[i]);
     unmatched = 0;
     foreach (ops[n]) begin
+      if (ops[n].kind != REFUSED && ops[n].first < 0 && ops[n].answer >= 0 &&
+          ops[n].resp == 2'b10) begin
+        ops[n].kind = REFUSED;
+        ops[n].cost = 0;
+      end
       if (ops[n].kind == REFUSED) ops[n].first = ops[n].answer;
       if (ops[n].first < 0) unmatched++;
       ops[n].grant = ops[n].first < 0 ? FAR : ops[n].first - longint'(lag[ops[n].kind]);
+
+      // grants taken from elsewhere, in arrival order per slot
+      if (ops[n].kind == READ && slot_grants.exists(ops[n].slot)) begin
+        int k = taken.exists(ops[n].slot) ? taken[ops[n].slot] : 0;
+        ops[n].grant = k < slot_grants[ops[n].slot].size() ?
+            slot_grants[ops[n].slot][k] + longint'(grant_offset) : FAR;
+        taken[ops[n].slot] = k + 1;
+      end
     end
   endfunction
 
@@ -140,9 +165,15 @@ class smie_rate_meter;
     int pending[4][];
     int refusing[4][];
     int outstanding[4][];
+    int slot_pending[int][];
+    int slot_outstanding[int][];
     match();
     first_cycle = from;
     span = int'(to - from);
+    foreach (slot_cap[s]) begin
+      slot_pending[s] = new[span + 1];
+      slot_outstanding[s] = new[span + 1];
+    end
     for (int p = 0; p < 4; p++) begin
       pending[p] = new[span + 1];
       refusing[p] = new[span + 1];
@@ -157,11 +188,15 @@ class smie_rate_meter;
     foreach (ops[n]) begin
       smie_rate_op op = ops[n];
       longint due = op.arrival + longint'(ready_delay);
+      bit capped = op.kind != REFUSED && slot_cap.exists(op.slot);
       int lo, hi;
       if (clip(due, op.grant, lo, hi)) begin
         if (op.kind == REFUSED) begin
           refusing[op.port][lo]++;
           refusing[op.port][hi]--;
+        end else if (capped) begin
+          slot_pending[op.slot][lo]++;
+          slot_pending[op.slot][hi]--;
         end else begin
           pending[op.port][lo]++;
           pending[op.port][hi]--;
@@ -171,10 +206,18 @@ class smie_rate_meter;
           clip(op.grant + 1, op.answer < 0 ? FAR : op.answer + 1, lo, hi)) begin
         outstanding[op.port][lo]++;
         outstanding[op.port][hi]--;
+        if (capped) begin
+          slot_outstanding[op.slot][lo]++;
+          slot_outstanding[op.slot][hi]--;
+        end
       end
       if (op.grant >= from && op.grant < to) begin
-        if (op.kind == REFUSED) refused_got[op.port][op.grant-from]++;
-        else got[op.port][op.grant-from] += op.cost;
+        if (op.kind == REFUSED) begin
+          refused_got[op.port][op.grant-from]++;
+          if (charge_refusals) got[op.port][op.grant-from]++;
+        end else begin
+          got[op.port][op.grant-from] += op.cost;
+        end
       end
     end
 
@@ -191,6 +234,22 @@ class smie_rate_meter;
         refusal_ready[p][i] = refusals > 0;
       end
     end
+
+    // a port with capped slots is ready while one of them has a read waiting and room
+    foreach (slot_cap[s]) begin
+      int waiting = 0;
+      int busy = 0;
+      for (int i = 0; i < span; i++) begin
+        waiting += slot_pending[s][i];
+        busy += slot_outstanding[s][i];
+        if (waiting > 0 && busy < slot_cap[s]) normal_ready[slot_port[s]][i] = 1'b1;
+      end
+    end
+  endfunction
+
+  function void cap_slot(int port, int slot, int cap);
+    slot_cap[slot] = cap;
+    slot_port[slot] = port;
   endfunction
 
   function bit ready(int p, int i);
@@ -223,6 +282,12 @@ class smie_rate_meter;
     int n = 0;
     for (int i = from_index; i < from_index + length; i++) n += got[p][i];
     return n;
+  endfunction
+
+  function real owed_in(int p, int from_index, int length);
+    real due = 0.0;
+    for (int i = from_index; i < from_index + length; i++) due += owed_at(p, i);
+    return due;
   endfunction
 
   function int refused_in(int p, int from_index, int length);
@@ -298,6 +363,7 @@ class smie_rate_test extends smie_maint_test;
   int             read_id    [4]     = '{0, 0, 0, 0};
   int             write_id   [4]     = '{0, 0, 0, 0};
   int             id_count   [4]     = '{8, 8, 8, 8};
+  int             read_slots [4][$];
   int             issued     [4];
   longint         next_line  [64];
   bit             supplying  [4];
@@ -349,13 +415,19 @@ class smie_rate_test extends smie_maint_test;
     meter.clear();
   endtask
 
-  // each port keeps its reads and writes waiting at its address channels
+  // Each port keeps its reads and writes waiting at its address channels. Reads spread over
+  // several slots give each slot an ID of its own.
   task supply(int port);
     supplying[port] = 1'b1;
     while (supplying[port]) begin
       while (env.agents[port].ar_q.size() < read_count[port]) begin
-        void'(env.read(port, read_slot[port], fresh(read_slot[port]),
-                       read_id[port] + issued[port] % id_count[port]));
+        if (read_slots[port].size() != 0) begin
+          int k = issued[port] % read_slots[port].size();
+          void'(env.read(port, read_slots[port][k], fresh(read_slots[port][k]), read_id[port] + k));
+        end else begin
+          void'(env.read(port, read_slot[port], fresh(read_slot[port]),
+                         read_id[port] + issued[port] % id_count[port]));
+        end
         issued[port]++;
       end
       while (env.agents[port].aw_q.size() < write_count[port]) begin
