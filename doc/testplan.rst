@@ -351,6 +351,21 @@ fails when the figure misses it.
        of 4, owed only while it has room under the cap, over every window of
        10,000 cycles
      - At least 0.90
+   * - ``top_refusal_debt``
+     - Lowest ratio of received to owed MAC slots of port 1 (weight 1) over
+       every window of 10,000 cycles, through 20,000 cycles of refused reads
+       and the 20,000 cycles of served reads after them
+     - At least 0.90
+   * - ``top_refusal_closing``
+     - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
+       window of 10,000 cycles while port 0 releases and binds one slot again
+       and again and floods another
+     - At least 0.90
+   * - ``top_cap_slots``
+     - Lowest ratio of received to owed MAC slots of port 1 (weight 4), owed
+       only while one of its slots at a read cap of 1 has room and a waiting
+       read, over every window of 10,000 cycles, with two slots and with eight
+     - At least 0.90
 
 Throughput
 ~~~~~~~~~~
@@ -776,6 +791,90 @@ window. The cap counts from the grant, which the ports do not show, so the
 figure rests on the placement of the grants above. A design whose lone read is
 granted earlier than seven cycles after its arrival is charged the difference
 as room at every return.
+
+Refusals and capped slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three tests of this section drive the ports as in the section above and
+take each figure in two ways, from the handshakes as defined there and from the
+grant monitor. The handshake measure differs from the one above in three
+points. A refusal counts as one MAC slot received, as the specification
+charges it. A request that is answered with SLVERR without any memory transfer
+counts as refused, also where the scoreboard accepts either outcome because
+its slot was being released. A port that reads through several slots gives
+each slot an ID of its own and is backlogged while one of its slots has a read
+that arrived at least seven cycles earlier and room under that slot's cap.
+
+``top_refusal_debt`` binds slots 24 to 26 to domains 1 to 3 with weight 1 and
+caps of 255 and leaves slot 62 unbound. The port weights stay at 1, the memory
+latency is 8 to 16 cycles and port 3 is idle. Ports 0 and 2 keep three partial
+writes of slots 24 and 26 waiting. Port 1 keeps three reads of slot 62 waiting
+for 20,000 cycles after 1,000 cycles of warm-up, so that every one is refused,
+and then three reads of slot 25 for 20,000 cycles more. Port 1 was served
+throughout, so nothing excuses a lower share after the switch. The grant
+monitor decides, and port 1 must receive at least 0.90 of its share in each of
+the 30,001 windows of the 40,000 cycles. The test prints the window that
+starts at the switch and the figure at the ports beside it.
+
+``top_refusal_closing`` binds slots 27 and 28 to domain 1 and slots 29 to 31 to
+domains 2 to 4, all with weight 1, and slot 27 with a write cap of 1 so that
+its writes wait on their trackers. Ports 1 to 3 keep three reads each of slots
+29 to 31 waiting, and port 0 keeps three full writes of slot 28 waiting on IDs
+1 to 8. Port 0 also keeps up to eight writes of slot 27 open on ID 0. Once at
+least five of them have been accepted and are unanswered, so that at least four
+are not yet granted, the host releases slot 27. Port 0 goes on writing slot 27
+during the release and for 300 cycles after it, so that these writes are
+refused. When every write of the slot has been answered, the slot is bound
+again with a new key and the next round starts. The memory latency is 8 to 16
+cycles, and 30,000 cycles are recorded after 1,000 cycles of warm-up. Port 0
+floods the engine. The grant monitor decides, and ports 1 to 3 must each
+receive at least 0.90 of their shares in every window.
+
+``top_cap_slots`` sets the port weights to 1, 4, 1 and 1. Port 0 keeps three
+partial writes of slot 32 waiting, and ports 2 and 3 three reads each of slots
+41 and 42. Port 1 keeps three reads waiting, rotating over slots 33 and 34
+(domain 2, weight 1, read cap 1). The memory latency is 8 to 16 cycles, and
+20,000 cycles are recorded after 1,000 cycles of warm-up. The run is repeated
+with port 1 rotating over slots 33 to 40. Port 1 is owed 4/7 of a MAC slot in
+every cycle in which one of its slots has room and a waiting read, and it must
+receive at least 0.90 of that in every window of both runs.
+
+A cap of 1 makes the figure depend on where each grant is placed, so the test
+places the grants of port 1 in two ways. From the downstream AR, as above, a
+grant can only be placed late. From the grant monitor, the grant of a slot's
+read is placed two cycles after the pick of that slot's Read list, the picks
+being paired with the reads of the slot in arrival order. The second placement
+decides, and the test fails when a downstream AR follows it by fewer than 12
+cycles. The test also prints the grant monitor's own share, which counts a read
+as outstanding from its pick to ``ingress_arb_rdone_valid`` and is therefore
+never below the handshake figure, and the mean and least number of cycles from
+the R handshake of a slot's read to the grant of the next read of that slot.
+
+With the current arbiter, seeds 307, 308 and 309 (``make test``) give the
+figures below, and two more seeds of each test gave the same figures to within
+0.03. ``top_cap_slots`` fails and is listed in ``dv/known_issues.txt``. There a
+read that waits when its slot's room returns is granted 9.2 to 9.5 cycles after
+the R handshake on average and 5 at the least, with either number of slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Grant monitor
+     - Handshakes
+   * - ``top_refusal_debt``
+     - 0.972, and 0.977 in the window after the switch
+     - 0.935, and 0.943 in the window after the switch
+   * - ``top_refusal_closing``
+     - 0.985 (port 1)
+     - 0.993
+   * - ``top_cap_slots``, 2 slots
+     - 0.264
+     - 0.186, the same with both placements
+   * - ``top_cap_slots``, 8 slots
+     - 0.377
+     - 0.298, the same with both placements
 
 Correction search
 -----------------

@@ -148,6 +148,18 @@ class smie_tests;
         smie_cap_return_test t = new(name);
         return t;
       end
+      "top_refusal_debt": begin
+        smie_refusal_debt_test t = new(name);
+        return t;
+      end
+      "top_refusal_closing": begin
+        smie_refusal_closing_test t = new(name);
+        return t;
+      end
+      "top_cap_slots": begin
+        smie_cap_slots_test t = new(name);
+        return t;
+      end
       "top_order_hot_pool": begin
         smie_order_hot_pool_test t = new(name);
         return t;
