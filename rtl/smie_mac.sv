@@ -74,26 +74,23 @@ module smie_mac
     return {1'b0, count32[0]} + {1'b0, count32[1]};
   endfunction
 
-  // Input select, merge over rline over wtag. A write tag that has waited WTAG_AGE cycles goes
-  // ahead of a returned line, because returned lines can fill the input for as long as reads
-  // are granted and the tag holds a write-tag credit meanwhile.
-  localparam int unsigned WTAG_AGE = 16;
-  localparam int unsigned WTAG_WAIT_W = $clog2(WTAG_AGE + 1);
+  // Input select. A merge goes first, and returned lines and write tags offered together take
+  // turns, because returned lines can fill the input for as long as reads are granted while each
+  // write tag holds a write-tag credit.
+  logic input_accept_s0;
+  logic input_wtag_s0;
+  logic input_both_s0;
+  logic wtag_turn_q;
+  smie_mac_in_t input_line_s0;
 
-  logic                   input_accept_s0;
-  logic                   input_wtag_s0;
-  logic                   wtag_aged_s0;
-  logic [WTAG_WAIT_W-1:0] wtag_wait_q;
-  smie_mac_in_t           input_line_s0;
-
-  assign wtag_aged_s0 = wtag_wait_q == WTAG_WAIT_W'(WTAG_AGE);
-  assign input_wtag_s0 = wpath_mac_wtag_valid & (~dnport_mac_rline_valid | wtag_aged_s0);
+  assign input_both_s0 = wpath_mac_wtag_valid & dnport_mac_rline_valid;
+  assign input_wtag_s0 = wpath_mac_wtag_valid & (~dnport_mac_rline_valid | wtag_turn_q);
 
   assign mac_wpath_merge_ready = ~keystore_mac_block;
   assign mac_wpath_wtag_ready = ~keystore_mac_block & ~wpath_mac_merge_valid
-      & (~dnport_mac_rline_valid | wtag_aged_s0);
+      & (~dnport_mac_rline_valid | wtag_turn_q);
   assign mac_dnport_rline_ready = ~keystore_mac_block & ~wpath_mac_merge_valid
-      & ~(wpath_mac_wtag_valid & wtag_aged_s0);
+      & ~(wpath_mac_wtag_valid & wtag_turn_q);
 
   assign input_accept_s0 = ~keystore_mac_block
       & (wpath_mac_merge_valid | dnport_mac_rline_valid | wpath_mac_wtag_valid);
@@ -108,14 +105,12 @@ module smie_mac
     end
   end
 
-  // wait of the write tag at the head, restarted for each tag
+  // turn flips only when both were offered and one was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wtag_wait_q <= '0;
-    end else if (!wpath_mac_wtag_valid || mac_wpath_wtag_ready) begin
-      wtag_wait_q <= '0;
-    end else if (!wtag_aged_s0) begin
-      wtag_wait_q <= wtag_wait_q + 1'b1;
+      wtag_turn_q <= 1'b0;
+    end else if (input_both_s0 && !keystore_mac_block && !wpath_mac_merge_valid) begin
+      wtag_turn_q <= ~wtag_turn_q;
     end
   end
 

@@ -90,8 +90,8 @@ module smie_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       mac_wpath_wtag_ready |-> !wpath_mac_merge_valid);
 
-  // a write tag passes a returned line only after its wait, and then at once
-  mac_wtag_age_a :
+  // a returned line and a write tag offered together, exactly one taken
+  mac_turn_one_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
       (wpath_mac_wtag_valid && dnport_mac_rline_valid && !wpath_mac_merge_valid &&
        !keystore_mac_block) |-> (mac_wpath_wtag_ready != mac_dnport_rline_ready));
@@ -109,9 +109,10 @@ module smie_mac_chk
     end
   end
 
+  // a write tag loses at most one free cycle to a returned line
   mac_wtag_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
-      wtag_free_wait_q <= 6'd16);
+      wtag_free_wait_q <= 6'd1);
 
   mac_read_on_take_a :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)

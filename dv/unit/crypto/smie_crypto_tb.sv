@@ -145,6 +145,7 @@ module smie_crypto_tb;
   logic          [NUM_INPUTS-1:0]            input_valid = '0;
   smie_mac_in_t  [NUM_INPUTS-1:0]            input_line = '0;
   logic          [NUM_INPUTS-1:0]            input_ready;
+  logic          [NUM_INPUTS-1:0]            input_ready_seen;
   logic                                      keystore_mac_block = 1'b1;
   logic                                      mac_keystore_rd_en;
   logic          [    SLOT_W-1:0]            mac_keystore_rd_slot;
@@ -170,6 +171,14 @@ module smie_crypto_tb;
       .tweak_wpath_wtag_valid   (tweak_wpath_wtag_valid),
       .tweak_wpath_wtag         (tweak_wpath_wtag)
   );
+
+  // readies as seen before the edge, since the input turn flop changes them at the edge
+  always @(negedge clk) input_ready_seen = input_ready;
+
+  // input turn of the model, kept across phases as the pipeline keeps it
+  bit wtag_turn;
+
+  always @(negedge rst_n) wtag_turn = 1'b0;
 
   smie_mac u_mac (
       .clk                   (clk),
@@ -373,7 +382,6 @@ module smie_crypto_tb;
     int unsigned block_left;
     int unsigned input_start;
     int unsigned input_bound;
-    int unsigned wtag_wait;
     logic [NUM_INPUTS-1:0] valid;
 
     // keys and generations, loaded while the mac copy is blocked
@@ -453,15 +461,15 @@ module smie_crypto_tb;
     block_left = (mode == MODE_BLOCKED) ? BLOCKED_START : 0;
     input_start = cycle;
     input_bound = BLOCKED_START + CYCLES_PER_LINE * count;
-    wtag_wait = 0;
     while ((valid != '0 || pending[0].size() + pending[1].size() + pending[2].size() > 0)
            && (cycle - input_start) < input_bound) begin
       int unsigned taken;
       int unsigned highest;
+      bit          both_offered;
       @(posedge clk);
 
-      // handshakes of the edge just taken, a write tag that has waited 16 cycles going ahead of
-      // a returned line
+      // handshakes of the edge just taken, returned lines and write tags offered together taking
+      // turns
       taken   = 0;
       highest = NUM_INPUTS;
       for (int s = NUM_INPUTS - 1; s >= 0; s--) begin
@@ -469,22 +477,24 @@ module smie_crypto_tb;
           highest = s;
         end
       end
-      if (highest == 1 && input_valid[2] && wtag_wait >= 16) highest = 2;
+      both_offered = !input_valid[0] && input_valid[1] && input_valid[2];
+      if (highest == 1 && input_valid[2] && wtag_turn) highest = 2;
       for (int s = 0; s < NUM_INPUTS; s++) begin
-        if (input_valid[s] && input_ready[s]) begin
+        if (input_valid[s] && input_ready_seen[s]) begin
           taken++;
           check(s == highest, $sformatf("input %0d taken over input %0d", s, highest));
           mac_expect.push_back('{line: pending[s].pop_front(), accept_cycle: cycle});
           valid[s] = 1'b0;
         end
       end
-      if (input_valid[2] && !input_ready[2]) wtag_wait++;
-      else wtag_wait = 0;
+      if (taken > 0 && both_offered) begin
+        wtag_turn = !wtag_turn;
+      end
       mac_back_to_back += (taken > 0 && mac_expect.size() > 1
           && mac_expect[mac_expect.size()-2].accept_cycle == cycle - 1) ? 1 : 0;
       if (keystore_mac_block) begin
         blocked_waits += (input_valid != '0) ? 1 : 0;
-        check(taken == 0 && input_ready == '0, "input taken while blocked");
+        check(taken == 0 && input_ready_seen == '0, "input taken while blocked");
       end else begin
         check(taken == ((input_valid != '0) ? 1 : 0), "one line taken per cycle");
       end
