@@ -619,18 +619,18 @@ MAC pipeline
 ~~~~~~~~~~~~
 
 The MAC input takes one line per cycle and none while ``keystore_mac_block`` is
-high. Merges go first, then returned lines, then write tags, except that a write
-tag that has waited 16 cycles at the input goes ahead of a returned line. The
-wait counts every cycle in which the tag at the head is not taken, merge and
-key-write cycles included, and restarts for the next tag, so
-returned lines give up at most one input cycle in 17 to write tags, and a write
-tag enters within 17 input cycles without a merge or a key-write block. The
-meter charges an operation at its grant, but a write tag reaches the input
+high. Merges go first. A returned line and a write tag offered together take
+turns. The turn register (``wtag_turn_q``, returned line first after reset) flips
+in every cycle in which both are offered and one of them is taken, and keeps its
+value in cycles with a merge, a key write or only one of them offered. While both
+wait, each enters within two input cycles without a merge or a key-write block.
+The meter charges an operation at its grant, but a write tag reaches the input
 about 14 cycles after its grant and a returned line at least about 21 cycles
 after it (about 140 with a 120-cycle memory), so the lines offered to the input
-in a stretch of cycles can exceed one per cycle. Returned lines first with no
-age limit let a run of reads keep the write tags out for thousands of cycles,
-and write tags first would let a run of writes keep returned lines out. The line data,
+in a stretch of cycles can exceed one per cycle. Returned lines ahead of write
+tags would let a run of reads hold every write pick through the write-tag
+credits, and serving in grant order would do the same, because a returned line
+is older than every write tag granted during its read trip. The line data,
 stored tag and context travel beside the stages in flops.
 
 ==========  =================================  =================================
@@ -678,11 +678,10 @@ the budget of 26. The release pick of the read verifier looks at the fresh MAC
 output in the cycle it appears and sends it straight to the release register
 when its port has room and its tracker is first in ID order, so the response
 buffer adds no cycle. Under load a returned line can wait in the R slice while a
-partial-write merge or a write tag that has waited 16 cycles takes the MAC
-input, and a verified line can wait for the release pick, which serves one
-response per cycle over all ports. Merges come only from verified partial
-writes, and write tags take at most one input cycle in 17 while returned lines
-wait, so these waits stay short. The budget at 90% load is
+partial-write merge or a write tag takes the MAC input, and a verified line can
+wait for the release pick, which serves one response per cycle over all ports.
+Merges come only from verified partial writes, and while returned lines wait the
+write tags take at most every other input cycle. The budget at 90% load is
 40 cycles, and the latency run measures it.
 
 Write path
@@ -729,7 +728,7 @@ Downstream port
 
 The AR queue (32 entries) issues reads while fewer than 128 are outstanding. The
 R register slice feeds the MAC input and back-pressures the memory only when the
-MAC input is given to a merge or to a write tag that has waited 16 cycles, or is
+MAC input is given to a merge or to a write tag on its turn, or is
 blocked for a key write. The slot of each read
 is kept by op index from AR issue. Tagged lines from the write queue are split
 into independent two-entry AW and W queues. A line is taken into them only
@@ -1103,12 +1102,12 @@ otherwise overwrite the corrected line. The wait starts at the write-back's
 grant. The write tag enters the write-tag queue 11 cycles later, behind at most
 31 write tags, and leaves it when the three-entry output stage ahead of the MAC
 input has room. The write-tag credits cover the queue and that stage, so at most
-31 write tags are ahead of it, and it and each of them enter the MAC within 17
+31 write tags are ahead of it, and it and each of them enter the MAC within 2
 input cycles without a merge or a key-write block. The write tags ahead and
 the partial writes not yet merged all hold write-queue credits, so together
 they number at most 63, and a merge takes at most two input cycles with its
-buffer read. The wait therefore ends within 12 + 17 x 32 + 2 x 32 = 620 cycles
-of the grant, plus one cycle for each merge of a partial write granted after
+buffer read. The wait therefore ends within 12 + 2 x 32 + 2 x 32 = 140 cycles
+of the grant, plus two cycles for each merge of a partial write granted after
 the write-back that enters the MAC ahead of the write tag and the cycles in
 which key writes block the MAC input meanwhile (up to 5 for each key write). A second line store (4,096 flops) would remove the
 wait and is not built, because the wait follows only a FIXED result and delays
@@ -1205,11 +1204,11 @@ about 17 cycles later when nothing waits: 13 cycles to the queue, the pop, and
 the registered return. 32 credits therefore carry one pick per cycle of a
 single class with about 15 cycles to spare for waits at the queue head. A
 write-tag head waits for room in the three-entry output queue to the MAC, whose
-write-tag input comes after merges and returned lines until the tag has waited
-16 cycles, and a head that reads the write data buffer (OP_WRITE) also waits in
-a cycle in which a verified partial write reads the buffer for its merge. While
-returned lines wait, the write tags still take one input cycle in 17, so the
-write-tag credits come back during a run of reads. Init lines and write-backs do not
+write-tag input comes after merges and takes turns with returned lines, and a
+head that reads the write data buffer (OP_WRITE) also waits in a cycle in which
+a verified partial write reads the buffer for its merge. While returned lines
+wait, the write tags still take every other input cycle, so the write-tag
+credits come back during a run of reads. Init lines and write-backs do not
 read the buffer.
 
 A partial write holds its write-queue credit through its read, and no
@@ -1422,11 +1421,10 @@ The argument orders live operations by merge order.
 The link waits point only to older entries, and a ready list holds only entries
 without links. The resources of a normal pick are held only by granted
 operations, and a granted operation needs no further grant to finish. The MAC
-input serves merges, then returned lines, then write tags, and a write tag that
-has waited 16 cycles goes ahead of returned lines. Merges come one for each
-verified partial write, returned lines give up at most one input cycle in 17,
-and a write tag at the head enters within 17 cycles without a merge or a
-key-write block, so none of them waits without bound. A granted read's response waits only for older same-ID reads of its port,
+input serves merges first, and returned lines and write tags offered together
+take turns. Merges come one for each verified partial write, and a returned
+line or write tag at its head enters within two input cycles without a merge or
+a key-write block, so none of them waits without bound. A granted read's response waits only for older same-ID reads of its port,
 which the ID link has granted before it, so the same-ID rule serves progress as
 well as latency. A hold blocks only ungranted operations of its slot and ends
 when the granted ones have passed their last key use. A release turns each

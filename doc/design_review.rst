@@ -22,8 +22,10 @@ by returned lines for over 3,000 cycles. Rows 54 to 67 come from four reviews
 of its fix, made on the design text before the RTL of each. Write tags ahead of
 returned lines (rows 54 to 57), a meter that also charges key writes and raw
 reads (rows 58 to 60) and write tags and returned lines in turn (rows 61 to 63)
-were not taken. The rule taken is the one of rows 64 to 67. The
-fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
+were not taken, and the rule of rows 64 to 67 was built. Rows 68 to 71 come
+from the review of serving returned lines and write tags in grant order, which
+was not taken. The turn rule that row 68 proposes replaced the rule of row 64.
+The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -632,3 +634,38 @@ fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - The age counts every cycle in which the head tag is not taken. Both
        texts are corrected
      - Documentation only
+   * - 68
+     - Grant order does not mend row 64. A returned line is older than every
+       write tag granted during its read trip (at least 122 cycles with a
+       120-cycle memory), so a write tag loses to every offered returned line
+       for about that long. With ports 0, 1 and 3 reading and writing
+       partially and port 2 (weight 2) sending full writes, one 200-cycle
+       memory pause leaves port 2 at about 840 MAC slots per window in the
+       review's cycle model
+     - Major
+     - Grant order not taken. Returned lines and write tags offered together
+       take turns. The model then gives port 2 about 3,000 per window with or
+       without the pause, write-tag waits of 3 cycles on average and 13 at
+       most, and reads at most 36 cycles from RVALID at 90% load
+     - No top-level test yet
+   * - 69
+     - Under grant order a returned line waits for every older write tag, up
+       to 32 and the merges, after a memory pause (41 cycles from RVALID in
+       the model at 90% load)
+     - Major
+     - Removed with row 68
+     - ``top_latency`` (steady memory only)
+   * - 70
+     - Under grant order a 16-bit grant stamp wraps for a read the memory
+       holds past 32,767 cycles, and its line then loses to every write tag
+     - Minor
+     - Removed with row 68, which keeps no stamp
+     - Documentation only
+   * - 71
+     - Port 2's 16 write trackers turn over in about 50 cycles even when its
+       write tags never wait, which caps it at 0.32 writes per cycle, below
+       the 0.36 that weight 2 of 5 asks. A test of row 68 must offer traffic
+       its trackers can carry at its share
+     - Minor
+     - The test of row 68 is sized by the specification's rule on trackers
+     - No test yet

@@ -232,8 +232,8 @@ any order, and each outstanding ID must be answered once. A response with an ID
 that is not outstanding is a protocol error, after which the behaviour is not
 defined. ``m_axi_bready`` is high except while the block is held in reset.
 ``m_axi_rready`` is also low then, and it can fall while the MAC input serves a
-partial-write merge or the tag of a full write, init line or write-back that
-has waited 16 cycles, or while a key is being written.
+partial-write merge or, on its turn, the tag of a full write, init line or
+write-back, or while a key is being written.
 
 Operations
 ----------
@@ -1145,7 +1145,7 @@ the raw read is granted under the new key.
 A job's raw read is issued without waiting for any earlier job of the domain,
 except that after a FIXED result it waits until the corrected line has been
 taken for the write-back on its way into the MAC pipeline. That wait ends at
-most 620 cycles after the write-back's grant, plus one cycle for each merge of
+most 140 cycles after the write-back's grant, plus two cycles for each merge of
 a partial write granted after the write-back that enters the MAC pipeline ahead
 of it and up to 5 cycles for each key written by a ``key_load`` or ``slot_release`` in
 that time. Same-line order with the write-back is kept by the ordering rules.

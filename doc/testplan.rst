@@ -1012,7 +1012,7 @@ model.
        other slots from every port at mean gaps of 7 and 3 cycles or back to
        back, at memory latencies of 10, 40 and 120 cycles. The first
        write-back's grant is taken as the FIXED read or its AW, whichever comes
-       first. The second raw read must reach the memory within 620 cycles of
+       first. The second raw read must reach the memory within 140 cycles of
        it, or of its own CMD when later, plus 5 cycles per key (two for each key load running then) and the 400
        cycles of ``raw_read_bound``. Both jobs end FIXED, and the first
        write-back holds the corrected line

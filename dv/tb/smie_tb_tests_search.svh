@@ -894,7 +894,7 @@ class smie_search_fixed_wait_test extends smie_search_test;
   int        key_pages   [3] = '{5, 6, 7};
   int        key_slots   [3] = '{45, 46, 47};
   int        rounds          = 4;
-  int        wait_bound      = 620;
+  int        wait_bound      = 140;
   int        key_cycles      = 5;
 
   // the raw read's own way from the end of the wait to the memory, as top_search_release_wait

@@ -159,7 +159,7 @@ targets are the requirements' figures.
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level, commit 42d31b3 | | 22,372,038 (605 CPU seconds) | `make search-w3` |
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
-| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 620 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs (seed 160) | `make test` (`top_search_fixed_wait_load`) |
+| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 140 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs (seed 160) | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.152 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 03505bc, 2026-12-22 | at most 30 minutes | 19.3 minutes, 106.0 CPU minutes (test 56.2, planted faults 40.9), with a niced synthesis run beside it | `.ci/run` (`make ci`) |
@@ -180,7 +180,8 @@ and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
 Synthesis). Ports carry the budgets of `syn/constraint.sdc` given there, so a
 path from a port starts 500 ps into the cycle. Run
-on commit f0c377a, whose RTL is that of this tree, the whole design has
+on commit f0c377a, whose RTL differs from this tree only in the MAC input
+rule and the split of the register block, the whole design has
 1,763,929 cells and 52 RAM macros in 241,873 µm², with a worst setup slack of
 +506.6 ps at WC (the ingress arrival pointer into the initializer's run line)
 and +1,378.5 ps at BC, and no negative setup path. Hold slack before the clock
@@ -237,7 +238,8 @@ and 63 minutes.
 | `smie_maint` | `top_maint_cmds` (49) | PASS | 459 | 1.9 | `smie_maint_chk` |
 | `smie_init` | `top_maint_cmds` (49) | PASS | 390 | 2.0 | `smie_init_chk` |
 | `smie_scrub` | `top_maint_cmds` (49) | PASS | 386 | 3.4 | `smie_scrub_chk` |
-| `smie_faultq` | `top_random_mixed` (21) | PASS | 152 | 15.1 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
+| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
+| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
 | `smie_rverify` | `top_random_mixed` (21) | PASS | 278 | 21.7 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
 | `smie_dnport` | `top_random_mixed` (21) | PASS | 261 | 22.1 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
 | `smie_wpath` | `top_random_mixed` (21) | PASS | 354 | 20.6 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
@@ -311,20 +313,18 @@ popcount and generation check are expressions and a function inside
 The runs below were made one at a time on 8 cores, on commit 8509b2f, on
 commit 37619fa (`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`,
 `arb_source`, `arb_group`), on commit 16b1492 (`optable_wake`, `search_ctrl`,
-`optable_merge`, `search_feed`, `aes_last`, `aes_block`), on commit eb3f2d0
-(`smie_maint`) and on commit 1e46b07 (`mac_final`). The RTL of these commits is
-the same but for the arbiter change, which touched `smie_arb.sv`,
-`smie_arb_group.sv`, `smie_arb_source.sv` and the list package
-`smie_list_pkg.sv` after commit 16b1492, so the rows of `arb_source` and
-`arb_group` are of the earlier arbiter. The op table parts read the list
-package too, but use none of what changed in it, and their netlists have not
-yet been compared with those of the current RTL. Only the runs of commits
-eb3f2d0 and 1e46b07 hold their outputs to the minimum output delay of -50 ps.
-Every other run was constrained with 0 ps, so its hold slack at the outputs is
-not that of the current constraints. Several runs shared the machine with
-niced test builds, which lengthened their wall times. `optable_wake` stopped in
-its final report stage and was taken to the end from there. Every run is routed
-with every net connected and no router violation. Every run but
+`search_feed`, `aes_last`, `aes_block`), on commit eb3f2d0 (`smie_maint`), on
+commit 1e46b07 (`mac_final`) and on commit 970c129 (`smie_faultq`,
+`smie_ingress`, `optable_merge`, `optable_lists`). The RTL of the units in each
+row is that of this tree, except `smie_regs` (split into two modules since),
+`arb_source` and `arb_group` (arbiter changed since) and `optable_wake` (list
+package changed since, in parts it does not use). Only the runs of commits
+eb3f2d0, 1e46b07 and 970c129 hold their outputs to the minimum output delay of
+-50 ps. Every other run was constrained with 0 ps, so its hold slack at the
+outputs is not that of the current constraints. Several runs shared the
+machine with niced test builds and synthesis, which lengthened their wall
+times. The peak memory of the runs of commit 970c129 was not recorded. Every
+run is routed with every net connected and no router violation. Every run but
 `smie_keystore` has no negative setup or hold slack at either corner.
 `smie_keystore` ends with a hold slack of -3.9 ps at BC, which fails the run's
 check (Known issues).
@@ -345,7 +345,8 @@ check (Known issues).
 | `arb_group` | 6,049 | 0 | 689 | 5,812 | +806.4 / +1,464.2 | +53.6 / +37.8 | 13 | 5.4 | `make pnr-parts SYN_PARTS=arb_group` |
 | `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
-| `optable_merge` | 8,068 | 0 | 763 | 8,320 | +850.4 / +1,247.2 | +52.5 / +48.8 | 20 | 7.7 | `make pnr-parts SYN_PARTS=optable_merge` |
+| `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
+| `optable_lists` | 53,614 | 0 | 6,580 | 51,345 | +235.7 / +895.7 | +50.4 / +44.7 | 97 | not recorded | `make pnr-parts SYN_PARTS=optable_lists` |
 | `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 | 35 | 5.4 | `make pnr-parts SYN_PARTS=search_feed` |
 | `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +34.5 | 18 | 4.5 | `make pnr-parts SYN_PARTS=aes_last` |
 | `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 | 51 | 10.3 | `make pnr-parts SYN_PARTS=aes_block` |
@@ -361,18 +362,18 @@ the run that lays it out.
 
 | Module | Run | Routed on this RTL |
 |---|---|---|
-| `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes |
+| `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes, `smie_dnport` on earlier RTL |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_rverify`, `smie_dnport` (also `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | routed only before `smie_regs_cmd` was split out |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
-| `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | not yet run |
+| `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
-| `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | yes, before the list package change |
-| `smie_optable_lists` | its own part, also in `optable_small` | not yet run |
+| `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
+| `smie_optable_lists` | its own part, also in `optable_small` | yes |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | routed before the arbiter change only |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
@@ -427,7 +428,7 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. One test is listed.
+pass fails the run until it is removed from the list. Two tests are listed.
 
 - `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
   slot has a read cap of 4, receives 0.640 of the share owed over the cycles in
@@ -435,6 +436,11 @@ pass fails the run until it is removed from the list. One test is listed.
   whose room has returned is granted at the earliest three cycles after the
   upstream R handshake that returns it, and then waits for its turn among the
   ports (`doc/design_review.rst`, row 36).
+- `top_cap_slots` fails and is listed. Port 1 (weight 4) reading through two
+  or eight slots at a read cap of 1 receives 0.186 and 0.298 of the share owed
+  over the cycles in which one of its slots has room and a waiting read (seed
+  309), because a read whose room returns is granted 9.5 cycles after the R
+  handshake on average (row 44).
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
   specification counts it from seven cycles after acceptance. With two merge
@@ -454,36 +460,37 @@ pass fails the run until it is removed from the list. One test is listed.
   release can take tens of thousands of cycles beside a busy slot of weight
   255 of the same port (row 52). No top-level test reaches rows 34, 37, 44 or
   52.
-- A write tag goes ahead of returned lines at the MAC input only after waiting
-  16 cycles (`doc/design.rst`, MAC pipeline). While returned lines are offered
-  in every cycle, for example after a memory pause beside reads that take
-  every meter token, write tags enter one in 17 cycles, and a port that sends
-  only full writes is held near that rate by the write-tag credits (row 64).
-  No test reaches this case. Serving returned lines and write tags in grant
-  order would mend it. The read latency is counted from the downstream R
-  handshake, so a line that the memory offers while RREADY is low waits
-  uncounted (row 65).
-- Layout misses its release figure. Seven whole-unit runs and the parts
-  `sbox_key`, `sbox_round`, `optable_wake`, `optable_merge`, `search_ctrl`,
-  `search_feed`, `aes_last`, `aes_block` and `mac_final` are routed with every
-  figure met (Layout), but only `smie_maint` and `mac_final` hold their outputs
-  to the current minimum output delay of -50 ps. The others were run with 0 ps
-  and must be run again. `smie_keystore` is routed with no router violation
-  and positive setup slack, but the flow's hold repair at no margin leaves
-  -3.9 ps at BC, so its run fails. `mk/pnr.mk` now repairs its hold with a
-  margin of 20 ps, and that run has not yet reached its end. The RTL of
-  `smie_regs`, `smie_faultq`, `smie_ingress`, `smie_ingress_wr`, `smie_wpath`,
-  `smie_dnport`, `smie_optable`, `smie_optable_merge`, `smie_optable_lists`,
-  `smie_arb`, `smie_arb_group`, `smie_arb_source`, `smie_list_pkg`,
-  `smie_mac` and `smie_top` has changed since their layouts or has none, so
-  the rows of `smie_regs`, `smie_faultq`, `optable_merge`, `arb_group` and
-  `arb_source` are of earlier RTL, and those units and parts, with
-  `smie_wpath`, `smie_ingress`, `smie_dnport`, `optable_small`,
-  `optable_lists`, `arb_small` and `mac_rest`, must be laid out again. The
-  parts `search_ahead`, `search_jobs` and `tweak_rest` have not been run to the
-  end, because each layout runs alone. `mac_rest` (108,816 cells) and
-  `search_jobs` (66,067 cells) stay past 50,000 cells, and the top-level glue
-  and the compare stage of `smie_search` are in no layout run.
+- Returned lines and write tags offered together take the MAC input in turn
+  (`doc/design.rst`, MAC pipeline), which replaces a rule under which a write
+  tag went ahead only after waiting 16 cycles and a port sending only full
+  writes could be held near one write in 17 cycles while returned lines backed
+  up (`doc/design_review.rst`, row 68). The turn rule was worked through in
+  that review's cycle model (port 2 at about 3,000 of 4,000 MAC slots per
+  window, reads at most 36 cycles from RVALID at 90% load), and its own review
+  on the design text had not ended when it was built. No top-level test yet
+  drives the case of row 68, and the read latency is still counted from the
+  downstream R handshake, so a line that the memory offers while RREADY is low
+  waits uncounted (row 65). At 90% load with reads and full writes in phases of
+  100 cycles the input is offered two lines per cycle for a while, and a
+  returned line can wait past the 40-cycle budget under any input rule
+  (row 61); no test measures it.
+- Layout misses its release figure. Eleven whole-unit runs and parts are
+  routed with every figure met on the current constraints or earlier ones
+  (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
+  `optable_merge` and `optable_lists` hold their outputs to the current
+  minimum output delay of -50 ps on the RTL of this tree. `smie_keystore` is
+  routed with positive setup slack, but the flow's hold repair at no margin
+  leaves -3.9 ps at BC, so its run fails; `mk/pnr.mk` now repairs its hold
+  with a margin of 20 ps, and that run has not been made. `smie_regs` (split
+  since its run), `smie_dnport`, `smie_wpath`, `smie_rverify`, `smie_init`,
+  `smie_scrub`, `optable_small`, `arb_small`, `arb_group`, `arb_source`,
+  `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest`
+  still need a run on this RTL and these constraints. `mac_rest` (108,816
+  cells) and `search_jobs` (66,067 cells) stay past 50,000 cells, and the
+  top-level glue and the compare stage of `smie_search` are in no layout run.
+- `make synth` and the gate-level checks have not been run on this tree. The
+  full-design figures under Synthesis are of commit f0c377a, whose MAC input
+  rule and register block differ from this tree.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
