@@ -24,7 +24,9 @@ returned lines (rows 54 to 57), a meter that also charges key writes and raw
 reads (rows 58 to 60) and write tags and returned lines in turn (rows 61 to 63)
 were not taken, and the rule of rows 64 to 67 was built. Rows 68 to 71 come
 from the review of serving returned lines and write tags in grant order, which
-was not taken. The turn rule that row 68 proposes replaced the rule of row 64.
+was not taken. The turn rule that row 68 proposes replaced the rule of row 64, and rows 72 to
+76 come from the review of the turn rule on the design text, which ended after
+its RTL was written.
 The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -669,3 +671,54 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - Minor
      - The test of row 68 is sized by the specification's rule on trackers
      - No test yet
+   * - 72
+     - Ports 0, 1 and 3 keep reads and partial writes at about 1.07 MAC slots
+       per cycle with a 120-cycle memory and port 2 (weight 2) sends full
+       writes at 0.1 to 0.4 per cycle. Port 2 receives 0.83 to 0.88 of its
+       share in the worst window of the review's model, under the turn and
+       under every other input rule, because at a refill a requester without a
+       candidate keeps only its debt (row 37) and its next request waits for
+       the following refill
+     - Major
+     - None yet. A lone refill of a requester that gains a candidate with a
+       deficit above minus one quantum gave 1.04 to 1.08 in the model, before
+       the a0 and a1 lag. Listed in the README's known issues
+     - No test yet
+   * - 73
+     - The same traffic with a 200-cycle memory pause every 2,000 cycles. The
+       64 downstream writes wait for B, the write-queue credits are empty for
+       about 200 cycles, and port 2 counts as backlogged while no write can be
+       picked, so it receives 0.69 to 0.79 of its share under any input rule
+       (0.42 to 0.46 under the rule of row 64)
+     - Major
+     - None yet. A port could be counted as not backlogged while the
+       downstream limit of its request's class is full, which needs a change
+       of the specification. Listed in the README's known issues
+     - No test yet
+   * - 74
+     - Reads granted in cycles 0 to 99 and full writes in cycles 100 to 199 of
+       every 200 at 0.9 per cycle. In the overlap the turn gives write tags one
+       cycle in two, the 32 write-tag credits run out and 12% of the write
+       grants miss their phase. Read latency from the first RVALID stays at 27
+     - Major
+     - None yet. Two of three contended cycles to write tags while fewer than
+       16 write-tag credits are free carried every grant in the model, with
+       reads at most 32 to 39 cycles. Listed in the README's known issues
+     - No test yet
+   * - 75
+     - The bound after FIXED charged one cycle for each later merge, while a
+       later partial write can cost the write tag its merge cycle and its
+       buffer read
+     - Minor
+     - The bound charges two cycles for each, 140 cycles plus two per later
+       partial write and up to 5 per key write (the review derived 139)
+     - ``top_search_fixed_wait_load``
+   * - 76
+     - A count from the first RVALID leaves out time that a line spends in the
+       memory controller before RVALID. In the phased load of row 74 the last
+       lines of a read phase wait about 53 cycles in the memory, and no input
+       rule keeps them within 40 cycles from their due time
+     - Minor
+     - The latency is counted as ``doc/design.rst`` states it. Listed in the
+       README's known issues
+     - Documentation only

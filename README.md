@@ -466,8 +466,14 @@ pass fails the run until it is removed from the list. Two tests are listed.
   writes could be held near one write in 17 cycles while returned lines backed
   up (`doc/design_review.rst`, row 68). The turn rule was worked through in
   that review's cycle model (port 2 at about 3,000 of 4,000 MAC slots per
-  window, reads at most 36 cycles from RVALID at 90% load), and its own review
-  on the design text had not ended when it was built. No top-level test yet
+  window, reads at most 36 cycles from RVALID at 90% load). Its own review on
+  the design text ended after it was built (rows 72 to 76). It found the turn
+  sound in its semantics, with no deadlock or credit cycle, and found that the
+  write-only port still falls to 0.83 to 0.88 of its share through the arbiter's
+  refill (row 72), to 0.69 to 0.79 under memory pauses while the 64 downstream
+  writes are full under any input rule (row 73), and that with reads and writes
+  in 100-cycle phases the turn lets 12% of the write grants miss their phase
+  through the write-tag credits (row 74). No top-level test yet
   drives the case of row 68, and the read latency is still counted from the
   downstream R handshake, so a line that the memory offers while RREADY is low
   waits uncounted (row 65). At 90% load with reads and full writes in phases of
