@@ -315,7 +315,7 @@ commit 37619fa (`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`,
 `arb_source`, `arb_group`), on commit 16b1492 (`optable_wake`, `search_ctrl`,
 `search_feed`, `aes_last`, `aes_block`), on commit eb3f2d0 (`smie_maint`), on
 commit 1e46b07 (`mac_final`) and on commit 970c129 (`smie_faultq`,
-`smie_ingress`, `optable_merge`, `optable_lists`). The RTL of the units in each
+`smie_ingress`, `optable_merge`, `optable_lists`, `optable_small`). The RTL of the units in each
 row is that of this tree, except `smie_regs` (split into two modules since),
 `arb_source` and `arb_group` (arbiter changed since) and `optable_wake` (list
 package changed since, in parts it does not use). Only the runs of commits
@@ -347,6 +347,7 @@ check (Known issues).
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
 | `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
 | `optable_lists` | 53,614 | 0 | 6,580 | 51,345 | +235.7 / +895.7 | +50.4 / +44.7 | 97 | not recorded | `make pnr-parts SYN_PARTS=optable_lists` |
+| `optable_small` | 59,371 | 0 | 7,166 | 57,461 | +435.5 / +1,032.7 | +32.7 / +7.6 | 121 | not recorded | `make pnr-parts SYN_PARTS=optable_small` |
 | `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 | 35 | 5.4 | `make pnr-parts SYN_PARTS=search_feed` |
 | `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +34.5 | 18 | 4.5 | `make pnr-parts SYN_PARTS=aes_last` |
 | `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 | 51 | 10.3 | `make pnr-parts SYN_PARTS=aes_block` |
@@ -371,7 +372,7 @@ the run that lays it out.
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
-| `smie_optable` | `optable_small` (32 entries, 8 slots) | not yet run |
+| `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
@@ -483,13 +484,13 @@ pass fails the run until it is removed from the list. Two tests are listed.
 - Layout misses its release figure. Eleven whole-unit runs and parts are
   routed with every figure met on the current constraints or earlier ones
   (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
-  `optable_merge` and `optable_lists` hold their outputs to the current
+  `optable_merge`, `optable_lists` and `optable_small` hold their outputs to the current
   minimum output delay of -50 ps on the RTL of this tree. `smie_keystore` is
   routed with positive setup slack, but the flow's hold repair at no margin
   leaves -3.9 ps at BC, so its run fails; `mk/pnr.mk` now repairs its hold
   with a margin of 20 ps, and that run has not been made. `smie_regs` (split
   since its run), `smie_dnport`, `smie_wpath`, `smie_rverify`, `smie_init`,
-  `smie_scrub`, `optable_small`, `arb_small`, `arb_group`, `arb_source`,
+  `smie_scrub`, `arb_small`, `arb_group`, `arb_source`,
   `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest`
   still need a run on this RTL and these constraints. `mac_rest` (108,816
   cells) and `search_jobs` (66,067 cells) stay past 50,000 cells, and the
