@@ -481,7 +481,7 @@ pass fails the run until it is removed from the list. Two tests are listed.
   100 cycles the input is offered two lines per cycle for a while, and a
   returned line can wait past the 40-cycle budget under any input rule
   (row 61); no test measures it.
-- Layout misses its release figure. Eleven whole-unit runs and parts are
+- Layout misses its release figure. The whole-unit runs and parts of Layout are
   routed with every figure met on the current constraints or earlier ones
   (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
   `optable_merge`, `optable_lists` and `optable_small` hold their outputs to the current
