@@ -1525,7 +1525,9 @@ have no cycle watchdog, so there the bounds are the only limit on a stall.
        ``burst_mixed``, ``same_id_stream``, ``reset_mid_traffic``,
        ``random_traffic``, ``tracker_hold``, ``dnport_reset`` and ``w_rate``.
        ``w_rate`` holds WVALID high for eight line beats with the write path
-       always ready and requires one beat per cycle
+       always ready and requires one beat per cycle. ``random_traffic``
+       answers a write only after its beat has left the W register, as the
+       write path does, and checks that beat against the request
    * - ``test-optarb``
      - ``smie_optarb_tb``: ``smie_optable`` and ``smie_arb``
      - See below

@@ -765,7 +765,10 @@ module smie_ingress_tb;
     int unsigned singles;
     int unsigned answered;
     int unsigned next_arrival;
+    int unsigned next_wbeat;
     smie_req_t   pending      [    $];
+    int          ready_items  [    $];
+    wbeat_seen_t taken_beats  [NUM_WR_TRK] [$];
     int unsigned rd_expect    [  IDS] [$];
     int unsigned wr_expect    [  IDS] [$];
     int unsigned burst_left   [  IDS];
@@ -793,6 +796,7 @@ module smie_ingress_tb;
     end
     answered     = 0;
     next_arrival = 0;
+    next_wbeat   = 0;
     fork
       for (int seq = 0; seq < int'(TOTAL); seq++) begin
         if (is_read[seq]) begin
@@ -810,13 +814,26 @@ module smie_ingress_tb;
       begin
         int unsigned progress = cycle;
         while (answered < singles && (cycle - progress) < TIMEOUT) begin
+          ready_items.delete();
           while (next_arrival < arrivals.size()) begin
             pending.push_back(arrivals[next_arrival]);
             next_arrival++;
             progress = cycle;
           end
-          if (pending.size() > 0 && $urandom_range(0, 2) != 0) begin
-            int pick = $urandom_range(0, pending.size() - 1);
+          while (next_wbeat < wbeats.size()) begin
+            taken_beats[wbeats[next_wbeat].trk].push_back(wbeats[next_wbeat]);
+            next_wbeat++;
+          end
+
+          // a write is answered only once its beat has left the w register
+          for (int k = 0; k < pending.size(); k++) begin
+            if (pending[k].kind == OP_READ
+                || taken_beats[WR_TRK_W'(pending[k].trk)].size() > 0) begin
+              ready_items.push_back(k);
+            end
+          end
+          if (ready_items.size() > 0 && $urandom_range(0, 2) != 0) begin
+            int pick = ready_items[$urandom_range(0, ready_items.size() - 1)];
             smie_req_t item = pending[pick];
             int seq = int'(item.line - 34'h1_0000);
             pending.delete(pick);
@@ -824,8 +841,14 @@ module smie_ingress_tb;
             if (item.kind == OP_READ) begin
               verify_line(RD_TRK_W'(item.trk), pattern(seq), RESP_OKAY, 1'b0, item.slot, 1'b1);
             end else begin
+              wbeat_seen_t beat;
+              logic [STRB_W-1:0] strb;
+              beat = taken_beats[WR_TRK_W'(item.trk)].pop_front();
+              strb = (seq % 4 == 1) ? {STRB_W{1'b0}} : '1;
               check(item.kind == ((seq % 4 == 1) ? OP_PWRITE : OP_WRITE),
                     "write kind from strobes");
+              check(beat.data == pattern(seq) && beat.strb == strb, $sformatf(
+                    "beat of write %0d", seq));
               bmac_send(WR_TRK_W'(item.trk), (seq % 3 == 0) ? RESP_SLVERR : RESP_OKAY, item.slot,
                         1'b1);
             end
