@@ -1650,6 +1650,62 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
    * - ``pwrite_vs_read``
      - A weight-1 port of partial writes and a weight-1 port of reads, both
        saturating, receive MAC slots within 5% of each other over 10,000 cycles
+   * - ``refuse_share``
+     - Ports 1 and 2 send reads without gaps, port 1 on an unbound slot and a
+       bound one. Over 4,000 cycles port 1's refusals and grants together
+       must be within 10% of port 2's grants, and its refusals within 15% of
+       its grants. With port 2 off, the unbound slot is then marked closing,
+       so its reads join the refusal list of port 1, and the bound slot is
+       given weight 3. Its grants must then come to between 2.5 and 3.5 times
+       the refusals
+   * - ``cap_room_pick``
+     - A port sends reads to one slot with a read cap of 1. The read
+       completions of the slot are held for 30 cycles and then released, ten
+       times. Every time, the slot must be picked exactly two cycles after the
+       completion that returns its room, so the late candidate is picked as
+       the room returns and not after it has passed through a0 and a1
+   * - ``late_meter``
+     - Port 0 sends reads to a slot with a read cap of 1 beside a port of
+       partial writes, and the tweak block is raised in one cycle in ten. In
+       each of 6,000 cycles in which port 0 offers a late candidate in a2,
+       a candidate without cap or AR credit room must count as no candidate
+       of its source. One with room that the meter or the tweak block holds
+       must still count as a candidate and must not be eligible. At least 5
+       cycles held by the meter and 100 cycles without room are required
+   * - ``credit_alone``
+     - One port of reads runs alone while every AR credit returns 24 cycles
+       after its grant, which needs more than 16 of the 32 credits. The port
+       must be picked in at least 0.95 of 4,000 cycles
+   * - ``two_merges``
+     - A read of port 0 and a write of port 1 to two lines, stamped in the
+       same cycle, must merge in one cycle with the read on lane 0, the tie
+       going to the lower source. All four ports then send at a rate of 90%
+       for 3,000 cycles, and at least 100 cycles must merge two arrivals
+   * - ``lane1_line``
+     - A write of port 0, a read of port 1 to the same line and a read of port
+       2 to another line arrive together. Lane 1 must idle beside the write
+       rather than pass on to port 2's head, so both reads merge in the next
+       cycle. The read must be granted after the write
+   * - ``lane1_next``
+     - Port 0 holds two arrivals and port 1 one, all stamped in the same
+       cycle. Lane 1 must idle while port 0's next is as old as port 1's head,
+       the tie going to the lower source, so port 1's read merges beside port
+       0's second arrival
+   * - ``three_appends``
+     - Port 0 sends reads of three lines at a rate of 90%, so that they wait
+       for one another and wake, and the other ports send mixed traffic at
+       70%, for 6,000 cycles with completions after 2 to 12 cycles. At least
+       one cycle must append on lane W and both merge lanes, and at least one
+       must append on lane W and a merge lane to the same list
+   * - ``maint_fresh``
+     - A maintenance head stamped in the previous cycle is not taken by lane
+       1 beside a port's arrival, and merges alone in the next cycle. Behind
+       two arrivals of port 0, a maintenance head that is two cycles old must
+       be taken by lane 1 beside the second of them
+   * - ``alloc_two``
+     - With completions off, reads fill all entries but two. Of three
+       arrivals of different ports, the first two must merge in one cycle into
+       the last two entries and the third must not merge into the full table
    * - ``alloc_one``
      - With all 256 entries live and two arrivals of different ports waiting,
        one completion lets exactly one of them merge, the older one
