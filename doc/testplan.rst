@@ -309,9 +309,13 @@ fails when the figure misses it.
      - The same figure with addresses from 1,024-line pools
      - None, reported beside ``top_throughput``
    * - ``top_latency``
-     - Cycles from the downstream R handshake to the upstream RVALID, unloaded
-       and at 90% load, and the load the ports accept
+     - Cycles from the first downstream RVALID of a read to its first upstream
+       RVALID, unloaded and at 90% load, and the load the ports accept
      - At most 26 and 40 cycles, at least 0.88 lines per cycle accepted
+   * - ``top_latency_mixed``
+     - The same at 90% load with reads and full-line writes offered in turn
+       every 100 cycles
+     - At most 40 cycles, at least 0.88 lines per cycle accepted
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
@@ -372,6 +376,14 @@ shows the cost of same-line serialization and fails only on a wrong answer.
 Latency
 ~~~~~~~
 
+The latency of a read counts from the first cycle in which the memory model
+offers its line (``m_axi_rvalid`` high with the read's ID) to the first cycle in
+which the response is valid on the upstream R channel, so a wait while
+``m_axi_rready`` is low is counted. The memory model offers one line at a time
+and keeps it until its handshake. The tests also print the figure counted from
+the downstream R handshake and the number of reads whose line was offered while
+``m_axi_rready`` was low.
+
 The unloaded figure is taken over 40 reads issued one at a time. For the loaded
 figure every port offers 2,000 requests, half reads and half full-line writes at
 random addresses over three slots of weights 1, 3 and 7. Each port places one
@@ -380,6 +392,14 @@ exactly 0.9 lines per cycle over the four ports. The accepted load is the number
 of arrivals over the cycles from the first to the last arrival. The latency at
 load counts only when the accepted load is at least 0.88, and the test fails
 otherwise.
+
+``top_latency_mixed`` uses one slot per port with caps of 32 reads and 16
+writes. Each port again places one request at a random cycle within every
+interval of 40/9 cycles, 2,000 in all, but the request is a read when that cycle
+falls in cycles 0 to 99 of a period of 200 and a full-line write otherwise. The
+reads of one half period return from the memory while the write tags of the
+next half period reach the MAC input. Every read must be released within 40
+cycles, and the accepted load must again be at least 0.88.
 
 Fairness
 ~~~~~~~~

@@ -15,6 +15,7 @@ class smie_ddr_op;
   bit                    error;
   bit            [  1:0] resp;
   longint                start_cycle;
+  longint                offer_cycle  = -1;
   longint                done_cycle   = -1;
   bit            [511:0] data;
   bit            [ 63:0] tag;
@@ -75,6 +76,7 @@ class smie_ddr_model;
   int                            max_wr_inflight;
   int                            errors;
   smie_cycle_list                r_hs_cycle      [smie_line_addr_t];
+  smie_cycle_list                r_offer_cycle   [smie_line_addr_t];
   longint                        reads_done;
   longint                        last_activity;
   string                         history         [smie_line_addr_t] [$];
@@ -200,6 +202,7 @@ class smie_ddr_model;
       b_hs  = vif.bvalid && vif.bready === 1'b1;
 
       if (ar_hs || aw_hs || w_hs || r_hs || b_hs) last_activity = ctl.cycle;
+      if (vif.rvalid && r_cur != null && r_cur.offer_cycle < 0) r_cur.offer_cycle = ctl.cycle;
       if (ar_hs) begin
         smie_ddr_op op = new();
         op.id   = vif.arid;
@@ -251,6 +254,8 @@ class smie_ddr_model;
       if (r_hs) begin
         if (!r_hs_cycle.exists(r_cur.line)) r_hs_cycle[r_cur.line] = new();
         r_hs_cycle[r_cur.line].cycles.push_back(ctl.cycle);
+        if (!r_offer_cycle.exists(r_cur.line)) r_offer_cycle[r_cur.line] = new();
+        r_offer_cycle[r_cur.line].cycles.push_back(r_cur.offer_cycle);
         history[r_cur.line].push_back(
             $sformatf("@%0d dn R id %0d data %h", ctl.cycle, r_cur.id, vif.rdata[63:0]));
         r_cur.done_cycle = ctl.cycle;

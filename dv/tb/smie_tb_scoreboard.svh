@@ -83,9 +83,10 @@ class smie_scoreboard;
   // WLAST is not checked by the engine, so a test may drive it anywhere
   bit                            wlast_free;
 
-  // latency figures
+  // latency figures, from the first downstream RVALID of the read and from its R handshake
   bit                            measure_latency;
   longint                        latency          [               $];
+  longint                        latency_hs       [               $];
 
   // responses seen per port, and refusals, for tests that look at them
   longint                        port_answers     [               4];
@@ -309,7 +310,11 @@ class smie_scoreboard;
     end
     if (measure_latency && t.len == 0 && ddr.r_hs_cycle.exists(t.line)) begin
       smie_cycle_list list = ddr.r_hs_cycle[t.line];
-      if (list.cycles.size() > 0) latency.push_back(r_start[p] - list.cycles.pop_front());
+      smie_cycle_list offers = ddr.r_offer_cycle[t.line];
+      if (list.cycles.size() > 0) begin
+        latency_hs.push_back(r_start[p] - list.cycles.pop_front());
+        latency.push_back(r_start[p] - offers.cycles.pop_front());
+      end
     end
     if (t.beats > int'(t.len)) begin
       void'(rd_pend[p][int'(rid)].pop_front());

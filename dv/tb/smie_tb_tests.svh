@@ -1040,37 +1040,94 @@ class smie_latency_test extends smie_top_test;
     max_cycles = 400000;
   endfunction
 
-  function void figures(string label, int limit);
+  function void restart();
+    env.ddr.r_hs_cycle.delete();
+    env.ddr.r_offer_cycle.delete();
+    env.sb.latency.delete();
+    env.sb.latency_hs.delete();
+  endfunction
+
+  function longint worst_of(ref longint figures[$], output real mean);
     longint worst = 0;
     real sum = 0;
-    foreach (env.sb.latency[i]) begin
-      if (env.sb.latency[i] > worst) worst = env.sb.latency[i];
-      sum += real'(env.sb.latency[i]);
+    foreach (figures[i]) begin
+      if (figures[i] > worst) worst = figures[i];
+      sum += real'(figures[i]);
     end
+    mean = figures.size() > 0 ? sum / figures.size() : 0.0;
+    return worst;
+  endfunction
+
+  // the limit applies from the first RVALID, the figure from the handshake is shown beside it
+  function void figures(string label, int limit);
+    longint worst, worst_hs;
+    real mean, mean_hs;
+    int over = 0;
+    int held = 0;
     if (env.sb.latency.size() == 0) begin
       env.error($sformatf("%s: no reads measured", label));
       return;
     end
-    $display("top_latency: %s, %0d reads, worst %0d cycles, mean %0.1f (target at most %0d)",
-             label, env.sb.latency.size(), worst, sum / env.sb.latency.size(), limit);
+    worst = worst_of(env.sb.latency, mean);
+    worst_hs = worst_of(env.sb.latency_hs, mean_hs);
+    foreach (env.sb.latency[i]) begin
+      if (env.sb.latency[i] > longint'(limit)) over++;
+      if (env.sb.latency[i] != env.sb.latency_hs[i]) held++;
+    end
+    $display("%s: %s, %0d reads, from the first downstream RVALID worst %0d cycles, mean %0.1f, %0d above the target of at most %0d",
+             name, label, env.sb.latency.size(), worst, mean, over, limit);
+    $display("%s: %s, from the downstream R handshake worst %0d cycles, mean %0.1f, %0d reads offered while RREADY was low",
+             name, label, worst_hs, mean_hs, held);
     if (worst > longint'(limit))
-      env.error($sformatf("%s latency %0d above %0d", label, worst, limit));
+      env.error($sformatf("%s latency %0d above %0d, %0d of %0d reads", label, worst, limit, over,
+                          env.sb.latency.size()));
   endfunction
 
-  task run();
-    int  slots[4][$];
-    real load;
-    real start;
+  function void slow_memory();
     env.ddr.read_latency = 120;
     env.ddr.write_latency = 120;
     env.ddr.jitter = 0;
     env.ddr.out_of_order = 1'b0;
     back_pressure(100, 100);
+  endfunction
+
+  function void start_load();
+    restart();
+    env.sb.measure_latency = 1'b1;
+    env.sb.turnaround_count = '{0, 0};
+    env.sb.turnaround_sum = '{0, 0};
+    env.sb.turnaround_max = '{0, 0};
+    env.sb.first_arrival = -1;
+    env.sb.arrivals = 0;
+  endfunction
+
+  // the engine must accept the load for the figure to count
+  function void end_load();
+    real load;
+    for (int p = 0; p < 4; p++)
+      $display("%s: port %0d %0d reads until +%0d, %0d writes until +%0d", name, p,
+               env.sb.port_arrivals[p][0],
+               env.sb.port_last_arrival[p][0] - env.sb.first_arrival,
+               env.sb.port_arrivals[p][1],
+               env.sb.port_last_arrival[p][1] - env.sb.first_arrival);
+    env.print_turnaround(name);
+    load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
+    $display("%s: accepted load %0.3f lines per cycle of 0.9 offered (target at least 0.88)", name,
+             load);
+    if (load < 0.88)
+      env.error($sformatf("load of %0.3f lines per cycle accepted, 0.9 offered", load));
+    figures("90% load", 40);
+  endfunction
+
+  task run();
+    int  slots[4][$];
+    real start;
+    slow_memory();
 
     // unloaded, one read at a time
     env.setup_slot(1, 1);
     make_pool(1, 64);
-    env.ddr.r_hs_cycle.delete();
+    restart();
     env.sb.measure_latency = 1'b1;
     for (int i = 0; i < 40; i++) begin
       smie_axi_item item = env.read(i % 4, 1, pools[1][i], i % 3);
@@ -1091,14 +1148,8 @@ class smie_latency_test extends smie_top_test;
       end
     end
     env.wait_idle();
-    env.ddr.r_hs_cycle.delete();
-    env.sb.latency.delete();
-    env.sb.measure_latency = 1'b1;
-    env.sb.turnaround_count = '{0, 0};
-    env.sb.turnaround_sum = '{0, 0};
-    env.sb.turnaround_max = '{0, 0};
-    env.sb.first_arrival = -1;
-    env.sb.arrivals = 0;
+    start_load();
+
     // each port offers exactly 0.225 lines per cycle, one request at a random time in every 40/9
     // cycles, at random addresses
     start = real'(env.ctl.cycle + 4);
@@ -1113,24 +1164,58 @@ class smie_latency_test extends smie_top_test;
       end
     end
     env.wait_idle();
-    for (int p = 0; p < 4; p++)
-      $display(
-          "top_latency: port %0d %0d reads until +%0d, %0d writes until +%0d",
-          p,
-          env.sb.port_arrivals[p][0],
-          env.sb.port_last_arrival[p][0] - env.sb.first_arrival,
-          env.sb.port_arrivals[p][1],
-          env.sb.port_last_arrival[p][1] - env.sb.first_arrival
-      );
-    env.print_turnaround("top_latency");
-    load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
-    $display("top_latency: accepted load %0.3f lines per cycle of 0.9 offered (target at least 0.88)",
-             load);
+    end_load();
+    finish();
+  endtask
+endclass
 
-    // the engine must accept the load for the figure to count
-    if (load < 0.88)
-      env.error($sformatf("load of %0.3f lines per cycle accepted, 0.9 offered", load));
-    figures("90% load", 40);
+// reads in the first half of every 200 cycles and full writes in the second, so that the
+// returned lines of one half meet the write tags of the next
+class smie_latency_mixed_test extends smie_latency_test;
+  int period   = 200;
+  int requests = 2000;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task run();
+    int  slots[4] = '{1, 2, 3, 4};
+    int  phase_reads[4] = '{0, 0, 0, 0};
+    int  phase_writes[4] = '{0, 0, 0, 0};
+    longint base;
+    slow_memory();
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], 1 + p, 4, 32, 16);
+      back_wide(slots[p]);
+    end
+    env.wait_idle();
+    start_load();
+
+    // each port places one request at a random cycle in every 40/9 cycles, its class set by
+    // where that cycle falls in the period
+    base = env.ctl.cycle + 4;
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 0; i < requests; i++) begin
+        smie_axi_item item;
+        real offset = 40.0 / 9.0 * (real'(i) + real'($urandom_range(999)) / 1000.0);
+        longint due = base + longint'(offset);
+        if ((due - base) % longint'(period) < longint'(period / 2)) begin
+          item = env.read(p, slots[p], wide_line(slots[p]), $urandom_range(3));
+          phase_reads[p]++;
+        end else begin
+          item = env.write(p, slots[p], wide_line(slots[p]), $urandom_range(3));
+          phase_writes[p]++;
+        end
+        item.not_before = due;
+      end
+    end
+    for (int p = 0; p < 4; p++)
+      $display("%s: port %0d offers %0d reads and %0d full writes over %0d periods of %0d cycles",
+               name, p, phase_reads[p], phase_writes[p],
+               (requests * 40 / 9 + period - 1) / period, period);
+    env.wait_idle();
+    end_load();
     finish();
   endtask
 endclass
