@@ -355,6 +355,12 @@ fails when the figure misses it.
        of 4, owed only while it has room under the cap, over every window of
        10,000 cycles
      - At least 0.90
+   * - ``top_write_share``
+     - Lowest ratio of received to owed MAC slots of port 2 (weight 2, full
+       writes alone) over every window of 10,000 cycles while the other ports
+       keep the MAC input busy with returned lines, with a steady memory and
+       with one that pauses its reads
+     - At least 0.90
 
 Throughput
 ~~~~~~~~~~
@@ -672,6 +678,36 @@ Before the arbiter charged a pick made alone only down to zero, the same case
 were no longer charged, and it received 1.682 of its share in its lowest
 window while ports 0, 2 and 3 received 0.912 to 0.926 and the maintenance
 source 0.838 (``doc/design_review.rst``, rows 32 and 33).
+
+Write tags beside returned lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_write_share`` checks that full-line writes keep their share while the MAC
+input is offered returned lines in most cycles. The port weights are 1, 1, 2
+and 1 and the maintenance source is idle. Slots 30 to 33 are bound to domains 1
+to 4 with weight 1 and caps of 255 and are used by ports 0 to 3. Ports 0, 1
+and 3 each keep three reads and three partial writes of fresh lines waiting at
+their address channels, and port 2 keeps four full-line writes of fresh lines
+waiting, with IDs rotating over eight. The memory answers reads after 120
+cycles and writes after 60, in order, so that the 64 downstream writes in
+flight stay below the write rate of the run. By Little's law the trackers of
+ports 0, 1 and 3 carry 32 reads over the read residency and 16 partial writes
+of two MAC slots over the partial write residency. At the residencies of a lone
+request they ask for about 1.1 MAC slots per cycle together, more than the MAC
+pipeline gives. Port 2 is owed 0.40 of a MAC slot per cycle while all four ports
+are backlogged. Its 16 write trackers carry 16 writes per residency from
+arrival to B, and the writes waiting at its AW channel take a tracker as soon
+as one is freed. The test prints the residencies and the rates they allow.
+
+After 1,000 cycles of warm-up the test records 30,000 cycles. In the first
+15,000 the memory answers steadily. From then on it offers no R for 200 cycles
+in every 2,000 and afterwards answers the reads that fell due back to back,
+while the same traffic continues. The grant monitor measures the share, as in
+``top_fairness``, over the 20,001 windows of 10,000 cycles, and port 2 must
+receive at least 0.90 of its share in every one. The test also prints the
+lowest share of every port in each half and the lowest share taken from the
+placement of the grants at the ports (see `Line rate and shares at the
+ports`_).
 
 Hot line
 ~~~~~~~~

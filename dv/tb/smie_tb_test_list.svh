@@ -152,6 +152,10 @@ class smie_tests;
         smie_cap_return_test t = new(name);
         return t;
       end
+      "top_write_share": begin
+        smie_write_share_test t = new(name);
+        return t;
+      end
       "top_order_hot_pool": begin
         smie_order_hot_pool_test t = new(name);
         return t;

@@ -27,6 +27,7 @@ class smie_rate_meter;
   int              ready_delay        = 7;
   int              lag          [4]   = '{12, 39, 12, 3};
   int              quickest     [4]   = '{-1, -1, -1, -1};
+  int              residency    [4]   = '{-1, -1, -1, -1};
   bit              recording;
   smie_rate_op     ops          [$];
   smie_rate_op     open         [4][2][int][$];
@@ -122,6 +123,7 @@ class smie_rate_meter;
       return;
     end
     quickest[kind] = int'(ops[0].first - ops[0].arrival);
+    if (ops[0].answer >= 0) residency[kind] = int'(ops[0].answer - ops[0].arrival);
     if (quickest[kind] < lag[kind] + ready_delay)
       env.error($sformatf("request kind %0d alone reached its first handshake %0d cycles after arrival, before the %0d of the specification",
                           kind, quickest[kind], lag[kind] + ready_delay));
@@ -727,6 +729,177 @@ class smie_cap_return_test extends smie_rate_test;
     if (low < 0.9)
       env.error($sformatf("port 1 got %0.3f of the share owed while it had room under its cap, below 0.90",
                           low));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+// Port 2 sends full writes beside three ports whose reads and partial writes fill the MAC input
+// with returned lines, first with a steady memory and then with a memory that pauses its reads
+class smie_write_share_test extends smie_rate_test;
+  int weights     [4] = '{1, 1, 2, 1};
+  int span            = 15000;
+  int pause           = 200;
+  int pause_period    = 2000;
+  bit pausing;
+  int pauses;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // no R leaves the memory during a pause, and the reads due meanwhile follow back to back
+  task memory_pause();
+    while (pausing) begin
+      env.ddr.hold_reads = 1'b1;
+      env.cycles(pause);
+      env.ddr.hold_reads = 1'b0;
+      pauses++;
+      env.cycles(pause_period - pause);
+    end
+  endtask
+
+  function void show_monitor(int p, string what, longint from, longint to);
+    longint at;
+    real low = smie_tb_grant_pkg::lowest_share(p, from, to, meter.window, at);
+    $display("%s: %s, port %0d weight %0d, grant monitor lowest share %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d of %0d cycles",
+             name, what, p, weights[p], low, at - from,
+             smie_tb_grant_pkg::owed_in(p, at, at + meter.window),
+             smie_tb_grant_pkg::received_in(p, at, at + meter.window),
+             smie_tb_grant_pkg::backlog_in(p, at, at + meter.window), meter.window);
+  endfunction
+
+  // By Little's law the trackers of a port carry 32 reads over the read residency and 16
+  // partial writes, two MAC slots each, over the partial write residency
+  function void ask_of_others(longint from, longint to);
+    real lone = 32.0 / real'(meter.residency[smie_rate_meter::READ]) +
+        32.0 / real'(meter.residency[smie_rate_meter::PARTIAL]);
+    real carried = 0.0;
+    for (int p = 0; p < 4; p++) begin
+      longint sum[2] = '{0, 0};
+      int count[2] = '{0, 0};
+      if (p == 2) continue;
+      foreach (meter.ops[n])
+        if (meter.ops[n].port == p && meter.ops[n].answer >= 0 && meter.ops[n].arrival >= from &&
+            meter.ops[n].arrival < to && meter.ops[n].kind != smie_rate_meter::REFUSED) begin
+          sum[meter.ops[n].is_write] += meter.ops[n].answer - meter.ops[n].arrival;
+          count[meter.ops[n].is_write]++;
+        end
+      if (sum[0] == 0 || sum[1] == 0) continue;
+      carried += 32.0 * real'(count[0]) / real'(sum[0]) + 32.0 * real'(count[1]) / real'(sum[1]);
+      $display("%s: port %0d read arrival to R %0.1f cycles, partial write arrival to B %0.1f cycles",
+               name, p, real'(sum[0]) / real'(count[0]), real'(sum[1]) / real'(count[1]));
+    end
+    $display("%s: ports 0, 1 and 3 ask for %0.3f MAC slots per cycle at the residencies of a lone read (%0d cycles) and partial write (%0d), and %0.3f at those of the run",
+             name, 3.0 * lone, meter.residency[smie_rate_meter::READ],
+             meter.residency[smie_rate_meter::PARTIAL], carried);
+  endfunction
+
+  task run();
+    int slots[4] = '{30, 31, 32, 33};
+    longint from, middle, to, at;
+    longint residency = 0;
+    int writes = 0;
+    real lowest;
+    for (int p = 0; p < 4; p++) begin
+      env.setup_slot(slots[p], p + 1, 1, 255, 255);
+      back_wide(slots[p]);
+      env.port_weight(p, weights[p]);
+    end
+
+    // Writes are answered after 60 cycles, so that the 64 downstream writes in flight stay
+    // below the write rate of the run and do not hold back the write credits
+    env.ddr.read_latency = 120;
+    env.ddr.write_latency = 60;
+    env.ddr.jitter = 0;
+    env.ddr.out_of_order = 1'b0;
+    back_pressure(100, 100);
+    start_meter();
+    meter.weights = weights;
+    calibrate(smie_rate_meter::WRITE, 2, slots[2]);
+    calibrate(smie_rate_meter::READ, 0, slots[0]);
+    calibrate(smie_rate_meter::PARTIAL, 1, slots[1]);
+
+    // ports 0, 1 and 3 keep reads and partial writes waiting, port 2 full writes
+    for (int p = 0; p < 4; p++) begin
+      read_slot[p] = slots[p];
+      write_slot[p] = slots[p];
+      read_count[p] = p == 2 ? 0 : 3;
+      write_count[p] = p == 2 ? 4 : 3;
+      partial[p] = p != 2;
+    end
+    meter.clear();
+    meter.recording = 1'b1;
+    start_supply();
+    env.cycles(warm);
+    smie_tb_grant_pkg::start();
+    env.cycles(1);
+    from = env.ctl.cycle;
+    env.cycles(span);
+
+    // the same traffic with the memory pausing
+    middle = env.ctl.cycle;
+    pausing = 1'b1;
+    fork
+      memory_pause();
+    join_none
+    env.cycles(span);
+    to = env.ctl.cycle;
+    env.cycles(2);
+    smie_tb_grant_pkg::stop();
+    pausing = 1'b0;
+    stop_supply();
+    env.wait_idle();
+    meter.analyse(from, to);
+    meter.recording = 1'b0;
+    if (meter.unmatched != 0)
+      env.error($sformatf("%0d requests without a first handshake", meter.unmatched));
+
+    // residency of the full writes of port 2, which bounds the rate its trackers carry
+    foreach (meter.ops[n])
+      if (meter.ops[n].port == 2 && meter.ops[n].answer >= 0 && meter.ops[n].arrival >= from &&
+          meter.ops[n].arrival < to) begin
+        residency += meter.ops[n].answer - meter.ops[n].arrival;
+        writes++;
+      end
+    $display("%s: %0d memory pauses of %0d cycles, one every %0d cycles from +%0d", name, pauses,
+             pause, pause_period, middle - from);
+    $display("%s: port 2 full writes arrival to B %0.1f cycles on average, so 16 write trackers carry %0.3f per cycle",
+             name, real'(residency) / real'(writes > 0 ? writes : 1),
+             16.0 * real'(writes) / real'(residency > 0 ? residency : 1));
+    $display("%s: downstream peak %0d reads and %0d writes in flight", name,
+             env.ddr.max_rd_inflight, env.ddr.max_wr_inflight);
+    ask_of_others(from, to);
+
+    // port-level placement of the grants, shown beside the monitor
+    for (int p = 0; p < 4; p++) begin
+      int port_at, seen;
+      real owed;
+      real low = meter.lowest(p, port_at, owed, seen);
+      show_port(p, "handshake placement lowest share", port_at, owed, seen, low);
+    end
+
+    // the grant monitor decides
+    if (smie_grant_check(env, name, from, to)) begin
+      for (int p = 0; p < 4; p++) begin
+        show_monitor(p, "steady memory", from, middle);
+        show_monitor(p, "pausing memory", middle, to);
+        $display("%s: port %0d received %0d MAC slots in %0d cycles, backlogged in %0d",
+                 name, p, smie_tb_grant_pkg::received_in(p, from, to), to - from,
+                 smie_tb_grant_pkg::backlog_in(p, from, to));
+      end
+      lowest = smie_tb_grant_pkg::lowest_share(2, from, to, meter.window, at);
+      for (int p = 0; p < 4; p++)
+        $display("%s: window +%0d, port %0d: owed %0.1f, received %0d, share %0.3f", name,
+                 at - from, p, smie_tb_grant_pkg::owed_in(p, at, at + meter.window),
+                 smie_tb_grant_pkg::received_in(p, at, at + meter.window),
+                 smie_tb_grant_pkg::share(p, at, at + meter.window));
+      $display("%s: lowest share of port 2 over %0d windows %0.3f (window at +%0d), target at least 0.90",
+               name, to - from - meter.window + 1, lowest, at - from);
+      if (lowest < 0.9)
+        env.error($sformatf("port 2 got %0.3f of its weighted share in the window at +%0d, below 0.90",
+                            lowest, at - from));
+    end
     env.sb.hook = null;
     finish();
   endtask
