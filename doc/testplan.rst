@@ -309,9 +309,13 @@ fails when the figure misses it.
      - The same figure with addresses from 1,024-line pools
      - None, reported beside ``top_throughput``
    * - ``top_latency``
-     - Cycles from the downstream R handshake to the upstream RVALID, unloaded
-       and at 90% load, and the load the ports accept
+     - Cycles from the first downstream RVALID of a read to its first upstream
+       RVALID, unloaded and at 90% load, and the load the ports accept
      - At most 26 and 40 cycles, at least 0.88 lines per cycle accepted
+   * - ``top_latency_mixed``
+     - The same at 90% load with reads and full-line writes offered in turn
+       every 100 cycles
+     - At most 40 cycles, at least 0.88 lines per cycle accepted
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
@@ -366,6 +370,12 @@ fails when the figure misses it.
        only while one of its slots at a read cap of 1 has room and a waiting
        read, over every window of 10,000 cycles, with two slots and with eight
      - At least 0.90
+   * - ``top_write_share``
+     - Lowest ratio of received to owed MAC slots of port 2 (weight 2, full
+       writes alone) over every window of 10,000 cycles while the other ports
+       keep the MAC input busy with returned lines, with a steady memory and
+       with one that pauses its reads
+     - At least 0.90
 
 Throughput
 ~~~~~~~~~~
@@ -387,6 +397,14 @@ shows the cost of same-line serialization and fails only on a wrong answer.
 Latency
 ~~~~~~~
 
+The latency of a read counts from the first cycle in which the memory model
+offers its line (``m_axi_rvalid`` high with the read's ID) to the first cycle in
+which the response is valid on the upstream R channel, so a wait while
+``m_axi_rready`` is low is counted. The memory model offers one line at a time
+and keeps it until its handshake. The tests also print the figure counted from
+the downstream R handshake and the number of reads whose line was offered while
+``m_axi_rready`` was low.
+
 The unloaded figure is taken over 40 reads issued one at a time. For the loaded
 figure every port offers 2,000 requests, half reads and half full-line writes at
 random addresses over three slots of weights 1, 3 and 7. Each port places one
@@ -395,6 +413,14 @@ exactly 0.9 lines per cycle over the four ports. The accepted load is the number
 of arrivals over the cycles from the first to the last arrival. The latency at
 load counts only when the accepted load is at least 0.88, and the test fails
 otherwise.
+
+``top_latency_mixed`` uses one slot per port with caps of 32 reads and 16
+writes. Each port again places one request at a random cycle within every
+interval of 40/9 cycles, 2,000 in all, but the request is a read when that cycle
+falls in cycles 0 to 99 of a period of 200 and a full-line write otherwise. The
+reads of one half period return from the memory while the write tags of the
+next half period reach the MAC input. Every read must be released within 40
+cycles, and the accepted load must again be at least 0.88.
 
 Fairness
 ~~~~~~~~
@@ -667,6 +693,36 @@ Before the arbiter charged a pick made alone only down to zero, the same case
 were no longer charged, and it received 1.682 of its share in its lowest
 window while ports 0, 2 and 3 received 0.912 to 0.926 and the maintenance
 source 0.838 (``doc/design_review.rst``, rows 32 and 33).
+
+Write tags beside returned lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_write_share`` checks that full-line writes keep their share while the MAC
+input is offered returned lines in most cycles. The port weights are 1, 1, 2
+and 1 and the maintenance source is idle. Slots 30 to 33 are bound to domains 1
+to 4 with weight 1 and caps of 255 and are used by ports 0 to 3. Ports 0, 1
+and 3 each keep three reads and three partial writes of fresh lines waiting at
+their address channels, and port 2 keeps four full-line writes of fresh lines
+waiting, with IDs rotating over eight. The memory answers reads after 120
+cycles and writes after 60, in order, so that the 64 downstream writes in
+flight stay below the write rate of the run. By Little's law the trackers of
+ports 0, 1 and 3 carry 32 reads over the read residency and 16 partial writes
+of two MAC slots over the partial write residency. At the residencies of a lone
+request they ask for about 1.1 MAC slots per cycle together, more than the MAC
+pipeline gives. Port 2 is owed 0.40 of a MAC slot per cycle while all four ports
+are backlogged. Its 16 write trackers carry 16 writes per residency from
+arrival to B, and the writes waiting at its AW channel take a tracker as soon
+as one is freed. The test prints the residencies and the rates they allow.
+
+After 1,000 cycles of warm-up the test records 30,000 cycles. In the first
+15,000 the memory answers steadily. From then on it offers no R for 200 cycles
+in every 2,000 and afterwards answers the reads that fell due back to back,
+while the same traffic continues. The grant monitor measures the share, as in
+``top_fairness``, over the 20,001 windows of 10,000 cycles, and port 2 must
+receive at least 0.90 of its share in every one. The test also prints the
+lowest share of every port in each half and the lowest share taken from the
+placement of the grants at the ports (see `Line rate and shares at the
+ports`_).
 
 Hot line
 ~~~~~~~~

@@ -18,6 +18,7 @@ DV_TESTS := model_vectors:1 \
   top_keyload_scrub:109 top_scrub_release:110 top_scrub_regs:111 top_reset_maint:112 \
   top_init_keyload:113 top_scrub_race:114 \
   top_throughput:51 top_latency:52 top_keyload_rready_stall:53 top_fairness:54 \
+  top_latency_mixed:57 \
   top_throughput_pool:55 top_hot_line:56 top_fairness_debt:197 \
   top_model_m1:71 top_model_m2:72 top_model_m3:73 top_model_m4:74 top_model_p1:75 \
   top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80 \
@@ -39,7 +40,7 @@ DV_TESTS := model_vectors:1 \
   top_axi_backpressure:194 top_search_lanes:195 top_key_staging:196 \
   top_rate_one_class:302 top_rate_weights:303 top_refusal_flood:304 top_maint_weight:305 \
   top_refusal_share:301 top_cap_return:306 top_refusal_debt:307 top_refusal_closing:308 \
-  top_cap_slots:309 top_back_to_back:198 \
+  top_cap_slots:309 top_write_share:315 top_back_to_back:198 \
   top_wready_wvalid:199 top_axi_comb_paths:200 \
   top_order_hot_pool:311 top_order_same_cycle:312
 
@@ -108,7 +109,7 @@ DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_tim
   top_drops_saturate \
   top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness \
   top_fairness_debt top_hot_line top_rate_weights top_refusal_flood top_cap_return \
-  top_refusal_debt top_refusal_closing top_cap_slots
+  top_refusal_debt top_refusal_closing top_cap_slots top_write_share
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
 
