@@ -112,6 +112,10 @@ class smie_tests;
         smie_latency_test t = new(name);
         return t;
       end
+      "top_latency_mixed": begin
+        smie_latency_mixed_test t = new(name);
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;
@@ -158,6 +162,10 @@ class smie_tests;
       end
       "top_cap_slots": begin
         smie_cap_slots_test t = new(name);
+        return t;
+      end
+      "top_write_share": begin
+        smie_write_share_test t = new(name);
         return t;
       end
       "top_order_hot_pool": begin
