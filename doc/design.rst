@@ -657,9 +657,9 @@ last stage.
 Read latency
 ~~~~~~~~~~~~
 
-The added latency of a read is counted from the cycle of the downstream R
-handshake to the first cycle in which the response is valid on the upstream R
-channel. The registers on that path are listed below.
+The added latency of a read is counted from the first cycle in which the memory
+offers the line (``m_axi_rvalid`` high with its ID) to the first cycle in which
+the response is valid on the upstream R channel. The registers on that path are listed below.
 
 =====  ========================================  ==========================
 Count  Register                                  Unit
@@ -673,7 +673,8 @@ Count  Register                                  Unit
 24     R output buffer                           ``smie_ingress``
 =====  ========================================  ==========================
 
-An unloaded read is released 24 cycles after its downstream R handshake, within
+An unloaded read finds RREADY high and is released 24 cycles after its first
+RVALID, within
 the budget of 26. The release pick of the read verifier looks at the fresh MAC
 output in the cycle it appears and sends it straight to the release register
 when its port has room and its tracker is first in ID order, so the response

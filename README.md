@@ -150,9 +150,11 @@ targets are the requirements' figures.
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.477 | `make test` (`top_maint_weight`) |
 | Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.6% | `make test` (`top_refusal_share`) |
 | Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 64.0%, a miss (Known issues) | `make test` (`top_cap_return`) |
-| Added cycles from the downstream R handshake to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
-| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 24.0 mean | `make test` (`top_latency`) |
-| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 94.5% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
+| Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
+| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 25.2 mean | `make test` (`top_latency`) |
+| Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 28 worst, 26.3 mean (seed 57) | `make test` (`top_latency_mixed`) |
+| Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
 | Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
@@ -162,7 +164,7 @@ targets are the requirements' figures.
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 140 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs (seed 160) | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.152 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 03505bc, 2026-12-22 | at most 30 minutes | 19.3 minutes, 106.0 CPU minutes (test 56.2, planted faults 40.9), with a niced synthesis run beside it | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 35aee29, 2026-12-22 | at most 30 minutes | 22.7 minutes, 129.7 CPU minutes (test 61.5, planted faults 58.9), with a niced layout run beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figures come from a grant monitor bound to the arbiter, which
@@ -396,19 +398,22 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit 03505bc `make test` (run by `.ci/run`) ends with 125,676 passed and
-0 failed checks, with `top_cap_return` listed as failing. The unit testbenches
-count individual checks (crypto 99,256, key store and registers 25,289,
-correction search 634, register header 218) or tests (ingress and downstream
-port 24, op table and arbiter 42 on each of two seeds, write path and read
-verifier 17), and the top-level suite counts 124 runs on the default build and
-31 on the minimal build. `make lint` and `make elab` are clean on both builds.
+On commit 35aee29 `make test` (run by `.ci/run`) ends with 125,531 passed and
+0 failed checks, with `top_cap_return` and `top_cap_slots` listed as failing.
+The unit testbenches count individual checks (crypto 99,104, key store and
+registers 25,289, correction search 634, register header 218) or tests
+(ingress and downstream port 25, op table and arbiter 44 on each of two seeds,
+write path and read verifier 17), and the top-level suite counts 156 runs on
+both builds. The commits after 35aee29 add `top_latency_mixed` and
+`top_write_share` (listed as failing), count the read latency from the first
+RVALID and change the ingress unit testbench; these were run alone, not in
+`.ci/run`. `make lint` and `make elab` are clean on both builds.
 The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
 1.7e-12 for weight limits 1, 2 and 3, computed from the formula on that page
 with no make target.
 
-On commit 03505bc `make coverage` measures 100.0% of the counted lines (2,877)
-and 100.0% of the branches (1,119) of `rtl/*.sv` over every test suite, after
+On commit 35aee29 `make coverage` measures 100.0% of the counted lines (2,891)
+and 100.0% of the branches (1,120) of `rtl/*.sv` over every test suite, after
 one waiver with its reason in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's block
 and branch counters, as `doc/testplan.rst` defines them. Expression and toggle
@@ -416,9 +421,9 @@ coverage are not measured. `make formal` runs ten proofs, every one unbounded:
 the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
-`make mutants` kills 43 of the 46 planted faults of the table with the one test
+`make mutants` kills 53 of the 56 planted faults of the table with the one test
 each row names, M26 is proved equivalent and M29 and M58 are waived (figures of
-the `.ci/run` of commit 03505bc).
+the `.ci/run` of commit 35aee29).
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -429,7 +434,7 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Two tests are listed.
+pass fails the run until it is removed from the list. Three tests are listed.
 
 - `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
   slot has a read cap of 4, receives 0.640 of the share owed over the cycles in
@@ -442,6 +447,12 @@ pass fails the run until it is removed from the list. Two tests are listed.
   over the cycles in which one of its slots has room and a waiting read (seed
   309), because a read whose room returns is granted 9.5 cycles after the R
   handshake on average (row 44).
+- `top_write_share` fails and is listed. Port 2 (weight 2) sending only full
+  writes beside three ports whose reads and partial writes keep the MAC input
+  busy receives 0.738 of its share in its worst window with a memory that
+  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90
+  (rows 72 and 73). It received 0.443 under the MAC input rule this tree
+  replaced.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
   specification counts it from seven cycles after acceptance. With two merge
@@ -475,12 +486,14 @@ pass fails the run until it is removed from the list. Two tests are listed.
   writes are full under any input rule (row 73), and that with reads and writes
   in 100-cycle phases the turn lets 12% of the write grants miss their phase
   through the write-tag credits (row 74). No top-level test yet
-  drives the case of row 68, and the read latency is still counted from the
-  downstream R handshake, so a line that the memory offers while RREADY is low
-  waits uncounted (row 65). At 90% load with reads and full writes in phases of
+  drives the case of row 68 except `top_write_share`, which fails at 73.8%
+  (row 72 and 73). The read latency is counted from the first RVALID of the
+  line, so time a line spends in the memory before RVALID is not counted
+  (row 76). At 90% load with reads and full writes in phases of
   100 cycles the input is offered two lines per cycle for a while, and a
-  returned line can wait past the 40-cycle budget under any input rule
-  (row 61); no test measures it.
+  returned line can wait past the 40-cycle budget from its due time under any
+  input rule (rows 61 and 76); `top_latency_mixed` measures 28 cycles from
+  RVALID in that load.
 - Layout misses its release figure. The whole-unit runs and parts of Layout are
   routed with every figure met on the current constraints or earlier ones
   (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
