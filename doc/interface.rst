@@ -466,9 +466,9 @@ divided among the sources that are backlogged in that cycle in proportion to
 their weights (the four port weights and the maintenance weight). A source is
 backlogged while it has a request that is ready to be granted, which is a
 request with no unfinished same-line predecessor, no ungranted same-ID
-predecessor, and room under its slot's cap, and that was accepted at least
-seven cycles earlier, so that the engine's internal pipeline is not counted as
-waiting. The share of port p is therefore
+predecessor, and room under its slot's cap, and that arrived at least ten
+cycles earlier, its earliest grant, so that the engine's internal pipeline is
+not counted as waiting. The share of port p is therefore
 the sum over the cycles of the window in which p is backlogged of
 w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
 receives the MAC use of its normal grants in the window and one MAC slot for

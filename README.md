@@ -170,7 +170,7 @@ targets are the requirements' figures.
 The fairness figures come from a grant monitor bound to the arbiter, which
 counts the picks and the ready-list entries at its ports (`doc/testplan.rst`,
 Fairness). It counts a request as waiting from its append to a ready list,
-where the specification counts it from seven cycles after acceptance, which the
+where the specification counts it from ten cycles after its arrival, which the
 arbiter does not see. The bounds that `top_fairness` still takes from the port
 handshakes, 86.6% to 109.8% for port 2 with seed 54, hold the monitor's figure
 in every window.
@@ -240,8 +240,7 @@ and 63 minutes.
 | `smie_maint` | `top_maint_cmds` (49) | PASS | 459 | 1.9 | `smie_maint_chk` |
 | `smie_init` | `top_maint_cmds` (49) | PASS | 390 | 2.0 | `smie_init_chk` |
 | `smie_scrub` | `top_maint_cmds` (49) | PASS | 386 | 3.4 | `smie_scrub_chk` |
-| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
-| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
+| `smie_faultq` | `top_random_mixed` (21) | PASS | 152 | 15.1 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
 | `smie_rverify` | `top_random_mixed` (21) | PASS | 278 | 21.7 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
 | `smie_dnport` | `top_random_mixed` (21) | PASS | 261 | 22.1 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
 | `smie_wpath` | `top_random_mixed` (21) | PASS | 354 | 20.6 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
@@ -335,12 +334,13 @@ check (Known issues).
 |---|---|---|---|---|---|---|---|---|---|
 | `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 10 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
 | `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +36.5 | 9 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
-| `smie_faultq` | 8,085 | 2 | 1,491 | 7,679 | +792.7 / +1,436.9 | +45.6 / +27.1 | 12 | 5.6 | `make pnr SYN_PNR_UNITS=smie_faultq` |
+| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
 | `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
 | `smie_rverify` | 18,415 | 8 | 4,583 | 18,256 | +329.6 / +1,196.8 | +48.3 / +8.4 | 28 | 8.6 | `make pnr SYN_PNR_UNITS=smie_rverify` |
 | `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
 | `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
+| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
@@ -455,7 +455,7 @@ pass fails the run until it is removed from the list. Three tests are listed.
   replaced.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
-  specification counts it from seven cycles after acceptance. With two merge
+  specification counts it from ten cycles after its arrival. With two merge
   lanes a request waits little at the merge, so the two counts are close.
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
