@@ -421,9 +421,12 @@ coverage are not measured. `make formal` runs ten proofs, every one unbounded:
 the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
-`make mutants` kills 53 of the 56 planted faults of the table with the one test
-each row names, M26 is proved equivalent and M29 and M58 are waived (figures of
-the `.ci/run` of commit 35aee29).
+The table holds 63 planted faults. In the `.ci/run` of commit 35aee29
+`make mutants` killed 53 of the 56 rows it then held with the one test each row
+names, M26 is proved equivalent and M29 and M58 are waived. Rows M73 to M79, on
+the MAC input rule, were run alone (`scripts/mutants.py run --rows`), and
+`smie_crypto_tb` kills all seven, in 31 to 35 processor seconds each with the
+row's build.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -574,7 +577,7 @@ pass fails the run until it is removed from the list. Three tests are listed.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 56 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+- Of the 63 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
   equivalent with eqy (`dv/mutants/eqy/run.sh M26`, rerun after the ingress
   tracker change) and two are waived with their reasons (M29 and M58, loops
   that run one pass past the array ends of the arbiter's last stage). Ten rows
@@ -586,8 +589,10 @@ pass fails the run until it is removed from the list. Three tests are listed.
   because the two merge lanes and the shared refusal turns removed their
   lines. Rows M63 to M72 were chosen, not drawn, on the second merge lane, the
   refusal lists and append lanes, the W register and the clear of
-  `FAULT_STATUS`, and no row has been drawn yet from the new lines of the
-  arbiter and the MAC input.
+  `FAULT_STATUS`. Rows M73 to M79 were chosen on the MAC input rule (the turn
+  register and its reset, the choice between a returned line and a write tag,
+  merge priority and the readies of the R slice and the write-tag queue). No
+  row has been drawn yet from the new lines of the arbiter.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
