@@ -316,6 +316,11 @@ fails when the figure misses it.
      - The same at 90% load with reads and full-line writes offered in turn
        every 100 cycles
      - At most 40 cycles, at least 0.88 lines per cycle accepted
+   * - ``top_latency_reorder``
+     - The same on 16 IDs, with a memory that returns due lines in a random
+       order and again with one that returns them in order
+     - At most 40 cycles in both runs, an accepted load at most 0.02 below the
+       offered load
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
@@ -401,9 +406,19 @@ The latency of a read counts from the first cycle in which the memory model
 offers its line (``m_axi_rvalid`` high with the read's ID) to the first cycle in
 which the response is valid on the upstream R channel, so a wait while
 ``m_axi_rready`` is low is counted. The memory model offers one line at a time
-and keeps it until its handshake. The tests also print the figure counted from
-the downstream R handshake and the number of reads whose line was offered while
-``m_axi_rready`` was low.
+and keeps it until its handshake. Responses of one port and ID leave in AR
+order, and a line that returns before the line of an earlier read of the same
+port and ID waits for that read's response. That wait is not counted. The count
+of every read therefore starts at the later of its first RVALID and the cycle
+after the upstream R handshake of the previous read of its port and ID.
+
+Each figure is printed with its worst and mean over the reads measured. The
+tests also print the figure counted from the downstream R handshake, the number
+of reads whose line was offered while ``m_axi_rready`` was low, the number of
+reads whose count started at their predecessor's handshake, and the worst figure
+counted from the first RVALID alone. For the worst read they print its port and
+ID and the cycles of its first RVALID, its downstream R handshake, its
+predecessor's upstream R handshake and its first upstream RVALID.
 
 The unloaded figure is taken over 40 reads issued one at a time. For the loaded
 figure every port offers 2,000 requests, half reads and half full-line writes at
@@ -421,6 +436,20 @@ falls in cycles 0 to 99 of a period of 200 and a full-line write otherwise. The
 reads of one half period return from the memory while the write tags of the
 next half period reach the MAC input. Every read must be released within 40
 cycles, and the accepted load must again be at least 0.88.
+
+``top_latency_reorder`` binds slots 9, 18, 27 and 36 to domains 0 to 3 with
+keys, a weight of 1 and caps of 255 reads and 255 writes, and ports 0 to 3 use
+them in that order. All port weights are 1 and no maintenance command runs. For
+6,000 cycles each port places a request in every cycle with probability 0.225,
+which offers 0.9 lines per cycle over the four ports. The request is a read
+when the cycle falls in cycles 0 to 99 of a period of 200 and a full-line write
+otherwise, at a random line of the slot's range of 2^24 lines and with an ID
+drawn from 16. The load runs twice. In the first run the memory model answers
+the reads and writes whose 120 cycles have passed in a random order, which AXI
+allows because the downstream requests carry different IDs. In the second run
+it answers them in address handshake order. In each run every read must be
+released within 40 cycles, and the accepted load must be at least the load
+placed over the 6,000 cycles less 0.02.
 
 Fairness
 ~~~~~~~~

@@ -37,6 +37,30 @@ class smie_sb_txn;
   endfunction
 endclass
 
+// cycles of one measured read. A read that the memory returns before an earlier read of its port
+// and ID waits for that read's release, and its count starts at the later of offer and turn
+class smie_sb_timing;
+  int                      port;
+  bit              [  7:0] id;
+  smie_line_addr_t         line;
+  longint                  offer;
+  longint                  handshake;
+  longint                  turn;
+  longint                  valid;
+
+  function longint start();
+    return offer > turn ? offer : turn;
+  endfunction
+
+  function longint added();
+    return valid - start();
+  endfunction
+
+  function longint from_handshake();
+    return valid - (handshake > turn ? handshake : turn);
+  endfunction
+endclass
+
 // tests that change expectations at arrival extend this
 class smie_sb_hook;
   virtual function void arrived(smie_sb_txn t);
@@ -83,10 +107,10 @@ class smie_scoreboard;
   // WLAST is not checked by the engine, so a test may drive it anywhere
   bit                            wlast_free;
 
-  // latency figures, from the first downstream RVALID of the read and from its R handshake
+  // read timing while measuring, and the last upstream R handshake of every port and read ID
   bit                            measure_latency;
-  longint                        latency          [               $];
-  longint                        latency_hs       [               $];
+  smie_sb_timing                 timings          [               $];
+  longint                        rd_release       [               4][int];
 
   // responses seen per port, and refusals, for tests that look at them
   longint                        port_answers     [               4];
@@ -312,12 +336,20 @@ class smie_scoreboard;
       smie_cycle_list list = ddr.r_hs_cycle[t.line];
       smie_cycle_list offers = ddr.r_offer_cycle[t.line];
       if (list.cycles.size() > 0) begin
-        latency_hs.push_back(r_start[p] - list.cycles.pop_front());
-        latency.push_back(r_start[p] - offers.cycles.pop_front());
+        smie_sb_timing timing = new();
+        timing.port = p;
+        timing.id = rid;
+        timing.line = t.line;
+        timing.offer = offers.cycles.pop_front();
+        timing.handshake = list.cycles.pop_front();
+        timing.turn = rd_release[p].exists(int'(rid)) ? rd_release[p][int'(rid)] + 1 : -1;
+        timing.valid = r_start[p];
+        timings.push_back(timing);
       end
     end
     if (t.beats > int'(t.len)) begin
       void'(rd_pend[p][int'(rid)].pop_front());
+      rd_release[p][int'(rid)] = ctl.cycle;
       answered_one(t);
     end
   endfunction
@@ -432,6 +464,7 @@ class smie_scoreboard;
       early_data[p].delete();
       early_strb[p].delete();
       early_last[p].delete();
+      rd_release[p].delete();
       r_start[p] = -1;
     end
     open_count = 0;

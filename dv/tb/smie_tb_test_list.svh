@@ -116,6 +116,10 @@ class smie_tests;
         smie_latency_mixed_test t = new(name);
         return t;
       end
+      "top_latency_reorder": begin
+        smie_latency_reorder_test t = new(name);
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;

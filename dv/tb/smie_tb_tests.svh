@@ -1043,44 +1043,48 @@ class smie_latency_test extends smie_top_test;
   function void restart();
     env.ddr.r_hs_cycle.delete();
     env.ddr.r_offer_cycle.delete();
-    env.sb.latency.delete();
-    env.sb.latency_hs.delete();
+    env.sb.timings.delete();
   endfunction
 
-  function longint worst_of(ref longint figures[$], output real mean);
-    longint worst = 0;
-    real sum = 0;
-    foreach (figures[i]) begin
-      if (figures[i] > worst) worst = figures[i];
-      sum += real'(figures[i]);
-    end
-    mean = figures.size() > 0 ? sum / figures.size() : 0.0;
-    return worst;
-  endfunction
-
-  // the limit applies from the first RVALID, the figure from the handshake is shown beside it
+  // the limit applies to the added latency, the figure from the handshake is shown beside it
   function void figures(string label, int limit);
-    longint worst, worst_hs;
-    real mean, mean_hs;
+    smie_sb_timing worst;
+    longint worst_hs = 0;
+    longint worst_offer = 0;
+    real sum = 0.0;
+    real sum_hs = 0.0;
+    int count = env.sb.timings.size();
     int over = 0;
     int held = 0;
-    if (env.sb.latency.size() == 0) begin
+    int waited = 0;
+    if (count == 0) begin
       env.error($sformatf("%s: no reads measured", label));
       return;
     end
-    worst = worst_of(env.sb.latency, mean);
-    worst_hs = worst_of(env.sb.latency_hs, mean_hs);
-    foreach (env.sb.latency[i]) begin
-      if (env.sb.latency[i] > longint'(limit)) over++;
-      if (env.sb.latency[i] != env.sb.latency_hs[i]) held++;
+    foreach (env.sb.timings[i]) begin
+      smie_sb_timing timing = env.sb.timings[i];
+      longint added = timing.added();
+      if (worst == null || added > worst.added()) worst = timing;
+      if (timing.from_handshake() > worst_hs) worst_hs = timing.from_handshake();
+      if (timing.valid - timing.offer > worst_offer) worst_offer = timing.valid - timing.offer;
+      sum += real'(added);
+      sum_hs += real'(timing.from_handshake());
+      if (added > longint'(limit)) over++;
+      if (timing.offer != timing.handshake) held++;
+      if (timing.turn > timing.offer) waited++;
     end
-    $display("%s: %s, %0d reads, from the first downstream RVALID worst %0d cycles, mean %0.1f, %0d above the target of at most %0d",
-             name, label, env.sb.latency.size(), worst, mean, over, limit);
+    $display("%s: %s, %0d reads, added latency worst %0d cycles, mean %0.1f, %0d above the target of at most %0d",
+             name, label, count, worst.added(), sum / real'(count), over, limit);
     $display("%s: %s, from the downstream R handshake worst %0d cycles, mean %0.1f, %0d reads offered while RREADY was low",
-             name, label, worst_hs, mean_hs, held);
-    if (worst > longint'(limit))
-      env.error($sformatf("%s latency %0d above %0d, %0d of %0d reads", label, worst, limit, over,
-                          env.sb.latency.size()));
+             name, label, worst_hs, sum_hs / real'(count), held);
+    $display("%s: %s, %0d reads counted from the release of their same-ID predecessor, worst %0d cycles from the first downstream RVALID alone",
+             name, label, waited, worst_offer);
+    $display("%s: %s, worst read port %0d id %0d line %0h, first downstream RVALID @%0d, downstream R handshake @%0d, predecessor released %s, upstream RVALID @%0d",
+             name, label, worst.port, worst.id, worst.line, worst.offer, worst.handshake,
+             worst.turn < 0 ? "never" : $sformatf("@%0d", worst.turn - 1), worst.valid);
+    if (worst.added() > longint'(limit))
+      env.error($sformatf("%s latency %0d above %0d, %0d of %0d reads", label, worst.added(), limit,
+                          over, count));
   endfunction
 
   function void slow_memory();
@@ -1099,10 +1103,14 @@ class smie_latency_test extends smie_top_test;
     env.sb.turnaround_max = '{0, 0};
     env.sb.first_arrival = -1;
     env.sb.arrivals = 0;
+    for (int p = 0; p < 4; p++) begin
+      env.sb.port_arrivals[p] = '{0, 0};
+      env.sb.port_last_arrival[p] = '{0, 0};
+    end
   endfunction
 
   // the engine must accept the load for the figure to count
-  function void end_load();
+  function void end_load(string label = "90% load", real offered = 0.9);
     real load;
     for (int p = 0; p < 4; p++)
       $display("%s: port %0d %0d reads until +%0d, %0d writes until +%0d", name, p,
@@ -1112,11 +1120,12 @@ class smie_latency_test extends smie_top_test;
                env.sb.port_last_arrival[p][1] - env.sb.first_arrival);
     env.print_turnaround(name);
     load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
-    $display("%s: accepted load %0.3f lines per cycle of 0.9 offered (target at least 0.88)", name,
-             load);
-    if (load < 0.88)
-      env.error($sformatf("load of %0.3f lines per cycle accepted, 0.9 offered", load));
-    figures("90% load", 40);
+    $display("%s: %s, accepted load %0.3f lines per cycle of %0.3f offered (target at least %0.3f)",
+             name, label, load, offered, offered - 0.02);
+    if (load < offered - 0.02)
+      env.error($sformatf("%s: load of %0.3f lines per cycle accepted, %0.3f offered", label, load,
+                          offered));
+    figures(label, 40);
   endfunction
 
   task run();
@@ -1172,50 +1181,109 @@ endclass
 // reads in the first half of every 200 cycles and full writes in the second, so that the
 // returned lines of one half meet the write tags of the next
 class smie_latency_mixed_test extends smie_latency_test;
-  int period   = 200;
-  int requests = 2000;
+  int period          = 200;
+  int requests        = 2000;
+  int slots       [4] = '{1, 2, 3, 4};
+  int ids             = 4;
+  int phase_reads [4];
+  int phase_writes[4];
 
   function new(string name);
     super.new(name);
   endfunction
 
-  task run();
-    int  slots[4] = '{1, 2, 3, 4};
-    int  phase_reads[4] = '{0, 0, 0, 0};
-    int  phase_writes[4] = '{0, 0, 0, 0};
-    longint base;
+  virtual task setup();
     slow_memory();
     for (int p = 0; p < 4; p++) begin
       env.setup_slot(slots[p], 1 + p, 4, 32, 16);
       back_wide(slots[p]);
     end
+  endtask
+
+  function void place(int port, longint base, longint due);
+    smie_axi_item item;
+    if ((due - base) % longint'(period) < longint'(period / 2)) begin
+      item = env.read(port, slots[port], wide_line(slots[port]), $urandom_range(ids - 1));
+      phase_reads[port]++;
+    end else begin
+      item = env.write(port, slots[port], wide_line(slots[port]), $urandom_range(ids - 1));
+      phase_writes[port]++;
+    end
+    item.not_before = due;
+  endfunction
+
+  // each port places one request at a random cycle in every 40/9 cycles, and the span of the
+  // load in cycles is returned
+  virtual function real schedule(longint base);
+    for (int p = 0; p < 4; p++)
+      for (int i = 0; i < requests; i++) begin
+        real offset = 40.0 / 9.0 * (real'(i) + real'($urandom_range(999)) / 1000.0);
+        place(p, base, base + longint'(offset));
+      end
+    return 40.0 / 9.0 * real'(requests);
+  endfunction
+
+  task measure(string label);
+    longint base;
+    real span;
+    int placed = 0;
     env.wait_idle();
     start_load();
-
-    // each port places one request at a random cycle in every 40/9 cycles, its class set by
-    // where that cycle falls in the period
+    phase_reads = '{0, 0, 0, 0};
+    phase_writes = '{0, 0, 0, 0};
     base = env.ctl.cycle + 4;
+    span = schedule(base);
     for (int p = 0; p < 4; p++) begin
-      for (int i = 0; i < requests; i++) begin
-        smie_axi_item item;
-        real offset = 40.0 / 9.0 * (real'(i) + real'($urandom_range(999)) / 1000.0);
-        longint due = base + longint'(offset);
-        if ((due - base) % longint'(period) < longint'(period / 2)) begin
-          item = env.read(p, slots[p], wide_line(slots[p]), $urandom_range(3));
-          phase_reads[p]++;
-        end else begin
-          item = env.write(p, slots[p], wide_line(slots[p]), $urandom_range(3));
-          phase_writes[p]++;
-        end
-        item.not_before = due;
-      end
+      $display("%s: %s, port %0d offers %0d reads and %0d full writes over %0d periods of %0d cycles",
+               name, label, p, phase_reads[p], phase_writes[p],
+               int'($ceil(span / real'(period))), period);
+      placed += phase_reads[p] + phase_writes[p];
     end
-    for (int p = 0; p < 4; p++)
-      $display("%s: port %0d offers %0d reads and %0d full writes over %0d periods of %0d cycles",
-               name, p, phase_reads[p], phase_writes[p],
-               (requests * 40 / 9 + period - 1) / period, period);
     env.wait_idle();
-    end_load();
+    end_load(label, real'(placed) / span);
+  endtask
+
+  task run();
+    setup();
+    measure("90% load");
+    finish();
+  endtask
+endclass
+
+// the mixed load on slots of weight 1 with caps of 255 and 16 IDs, first with a memory that
+// returns its due lines in a random order and then with one that returns them in order
+class smie_latency_reorder_test extends smie_latency_mixed_test;
+  int span_cycles = 6000;
+  int permille    = 225;
+
+  function new(string name);
+    super.new(name);
+    slots = '{9, 18, 27, 36};
+    ids   = 16;
+  endfunction
+
+  task setup();
+    slow_memory();
+    for (int p = 0; p < 4; p++) begin
+      env.port_weight(p, 1);
+      env.setup_slot(slots[p], p, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+  endtask
+
+  function real schedule(longint base);
+    for (int p = 0; p < 4; p++)
+      for (int c = 0; c < span_cycles; c++)
+        if ($urandom_range(999) < permille) place(p, base, base + longint'(c));
+    return real'(span_cycles);
+  endfunction
+
+  task run();
+    setup();
+    env.ddr.out_of_order = 1'b1;
+    measure("reordering memory");
+    env.ddr.out_of_order = 1'b0;
+    measure("memory in order");
     finish();
   endtask
 endclass
