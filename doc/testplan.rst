@@ -317,9 +317,9 @@ fails when the figure misses it.
        every 100 cycles
      - At most 40 cycles, at least 0.88 lines per cycle accepted
    * - ``top_latency_reorder``
-     - The same on 16 IDs, with a memory that returns due lines in a random
-       order and again with one that returns them in order
-     - At most 40 cycles in both runs, an accepted load at most 0.02 below the
+     - The same on 16 IDs, four runs with a memory that returns due lines in a
+       random order and one with a memory that returns them in order
+     - At most 40 cycles in every run, an accepted load at most 0.02 below the
        offered load
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
@@ -444,10 +444,10 @@ them in that order. All port weights are 1 and no maintenance command runs. For
 which offers 0.9 lines per cycle over the four ports. The request is a read
 when the cycle falls in cycles 0 to 99 of a period of 200 and a full-line write
 otherwise, at a random line of the slot's range of 2^24 lines and with an ID
-drawn from 16. The load runs twice. In the first run the memory model answers
-the reads and writes whose 120 cycles have passed in a random order, which AXI
-allows because the downstream requests carry different IDs. In the second run
-it answers them in address handshake order. In each run every read must be
+drawn from 16. The load runs five times, each with new draws. In the first
+four runs the memory model answers the reads and writes whose 120 cycles have
+passed in a random order, which AXI allows because the downstream requests
+carry different IDs. In the fifth it answers them in address handshake order. In each run every read must be
 released within 40 cycles, and the accepted load must be at least the load
 placed over the 6,000 cycles less 0.02.
 

@@ -1255,6 +1255,7 @@ endclass
 class smie_latency_reorder_test extends smie_latency_mixed_test;
   int span_cycles = 6000;
   int permille    = 225;
+  int reorder_runs = 4;
 
   function new(string name);
     super.new(name);
@@ -1281,7 +1282,8 @@ class smie_latency_reorder_test extends smie_latency_mixed_test;
   task run();
     setup();
     env.ddr.out_of_order = 1'b1;
-    measure("reordering memory");
+    for (int run_index = 1; run_index <= reorder_runs; run_index++)
+      measure($sformatf("reordering memory, run %0d", run_index));
     env.ddr.out_of_order = 1'b0;
     measure("memory in order");
     finish();
