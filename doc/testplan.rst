@@ -484,12 +484,12 @@ not ready by its counts.
        maintenance Partial list (OP_RAW) and 1 for every other list, and 1 for
        every refusal
 
-The specification counts a request from seven cycles after its acceptance,
-which the arbiter cannot see. The monitor counts an entry from the cycle after
-its append, which is three cycles after arrival when the merge takes the
-arrival at once. Most arrivals wait longer at the merge, so the append is the
-nearer of the two points that the arbiter shows. The table gives where the
-monitor's backlog is narrower or wider than the specification's.
+The specification counts a request from ten cycles after its arrival, its
+earliest grant, and the arbiter cannot see the arrival. The monitor counts an
+entry from the cycle after its append, which is three cycles after arrival when
+the merge takes the arrival at once. Most arrivals wait longer at the merge, so
+the append is the nearer of the two points that the arbiter shows. The table
+gives where the monitor's backlog is narrower or wider than the specification's.
 
 .. list-table::
    :header-rows: 1
@@ -498,10 +498,10 @@ monitor's backlog is narrower or wider than the specification's.
    * - Case
      - Monitor against the specification
    * - Arrival merged at once (lane M)
-     - Wider. Counted from three cycles after arrival instead of seven
+     - Wider. Counted from three cycles after arrival instead of ten
    * - Arrival that waits for the merge
-     - Narrower by the wait beyond four cycles, because the request is not in
-       any list before its append
+     - Wider for a wait shorter than seven cycles. Narrower by the wait beyond
+       seven cycles, because the request is not in any list before its append
    * - Request woken after a line or ID predecessor (lane W)
      - Narrower by the wake stages, because the specification counts it from
        the predecessor's end or grant
@@ -518,12 +518,13 @@ The test prints three further figures for every port, to show how much the
 verdict rests on this choice. The first is the cycles from arrival to append at
 the 10th, 50th and 90th percentile, pairing a port's arrivals and appends in
 order. The second is the lowest share with a merged entry counted only from five
-cycles after its append, which is seven cycles after acceptance for an arrival
-merged at once. It leaves out the waits at the merge that the specification
-counts. The third is the lowest share with every port also counted backlogged
-while more of its requests are seven cycles past acceptance than it has
-appended. It takes in the waits at the merge, but also requests held by a line
-or ID predecessor or a cap, so it counts too much.
+cycles after its append, which is seven cycles after arrival for an arrival
+merged at once, three cycles before the specification counts it. It leaves out
+the waits at the merge that the specification counts. The third is the lowest
+share with every port also counted backlogged while more of its requests are ten
+cycles past arrival than it has appended. It takes in the waits at the merge,
+but also requests held by a line or ID predecessor or a cap, so it counts too
+much.
 
 The test passes when the monitor's lowest share of each of ports 1 to 3 over
 the 10,001 windows is at least 0.90. The bounds taken from the handshakes,
@@ -536,9 +537,10 @@ Each run below was made alone on the default build (``build/dv/default/smie_tb``
 with ``+TEST=top_fairness`` and the seed, as ``make test-top`` runs seed 54).
 Port 2 (weight 2) has the lowest share in every run. Maintenance was backlogged
 in at most 180 of the 20,000 cycles. The table was measured before the arbiter
-change of the refill tier and the lone-pick charge. With the current arbiter,
-seed 54 (``make test``) gives port 2 0.921, handshake bounds of 0.846 to 1.041,
-and a late count of 0.900 (port 3).
+change of the refill tier and the lone-pick charge, with the handshake bounds
+counting a request from seven cycles after its acceptance. With the current
+arbiter and bounds, seed 54 (``make test``) gives port 2 0.964, handshake bounds
+of 0.891 to 1.367, and a late count of 0.919 (ports 1 and 3).
 
 .. list-table::
    :header-rows: 1
@@ -604,12 +606,12 @@ figure, as far as the assumptions below hold.
    * - Finish
      - The last handshake of the request
    * - Port possibly backlogged
-     - It has a request accepted at least seven cycles earlier, arrived and not
+     - It has a request that arrived at least ten cycles earlier and is not
        past its latest grant, with no same-line predecessor certainly
        unfinished and fewer requests of its slot certainly granted and
        unanswered than the cap
    * - Port certainly backlogged
-     - It has a request that arrived at least seven cycles earlier and is
+     - It has a request that arrived at least ten cycles earlier and is
        before its earliest grant, whose same-line predecessors have certainly
        finished and whose same-ID predecessor has certainly been granted, and
        whose slot stays under the cap when every request possibly granted is
@@ -635,7 +637,7 @@ The lowest share of a port over the windows lies between the lowest ratio of
 the least received to the most owed and the lowest ratio of the most received
 to the least owed. For each port the test prints its lowest window with both
 bounds of the owed and received MAC slots and of their ratio, and both bounds of
-its lowest share. The upper bounds owed to the four ports add up to about 11,000
+its lowest share. The upper bounds owed to the four ports add up to about 12,000
 MAC slots in a window of 10,000, which shows how wide the bounds are.
 
 Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that
@@ -753,8 +755,8 @@ upstream masters always take their responses.
 The shares follow the definition of the interface specification, with every
 quantity taken from the handshakes as below. Each test starts by sending one
 request of every kind that it uses alone on the idle engine and checks that its
-first handshake comes no earlier than the specification's delay from grant to
-that handshake plus the seven cycles of the pipeline allowance.
+first handshake comes no earlier than ten cycles after arrival, the
+specification's earliest grant, plus its delay from grant to that handshake.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +777,7 @@ that handshake plus the seven cycles of the pipeline allowance.
        these delays can only grow, so a grant is placed no earlier than it
        happened and a wait is never counted short
    * - Backlogged
-     - The port has a request that arrived at least seven cycles earlier and
+     - The port has a request that arrived at least ten cycles earlier and
        is not yet granted, and for a capped slot it has room under the cap.
        No line is used twice, so no request waits for a same-line
        predecessor, and the oldest such request of an ID has no ungranted
@@ -803,7 +805,12 @@ lines per cycle.
 ``top_rate_weights`` uses the same slots and latency with reads alone. It runs
 20,000 cycles after 1,000 cycles of warm-up with the port weights 1, 1, 1 and 4,
 and again with weights drawn from 1 to 4 by the seed. Every port must receive
-at least 0.90 of its share in each of the 10,001 windows of both runs.
+at least 0.90 of its share in each of the 10,001 windows of both runs. With
+seed 303 (``make test``) the run with weights 1, 1, 1 and 4 fails and is listed
+in ``dv/known_issues.txt``. Port 3 is held near its share by its 32 read
+trackers and most of its reads are granted at their earliest grant, so it counts
+as backlogged in about a quarter of the cycles while it receives 0.56 of a MAC
+slot per cycle.
 
 ``top_refusal_flood`` sets the port weights to 1, 1, 2 and 1 and leaves the
 maintenance source idle at weight 1. Slots 6, 7 and 8 are bound to domains 1 to
@@ -845,7 +852,7 @@ warm-up. Port 1 always has reads waiting, so it is backlogged exactly while it
 has room under its cap. It must receive at least 0.90 of its share in every
 window. The cap counts from the grant, which the ports do not show, so the
 figure rests on the placement of the grants above. A design whose lone read is
-granted earlier than seven cycles after its arrival is charged the difference
+granted earlier than ten cycles after its arrival is charged the difference
 as room at every return.
 
 Refusals and capped slots
@@ -859,7 +866,7 @@ charges it. A request that is answered with SLVERR without any memory transfer
 counts as refused, also where the scoreboard accepts either outcome because
 its slot was being released. A port that reads through several slots gives
 each slot an ID of its own and is backlogged while one of its slots has a read
-that arrived at least seven cycles earlier and room under that slot's cap.
+that arrived at least ten cycles earlier and room under that slot's cap.
 
 ``top_refusal_debt`` binds slots 24 to 26 to domains 1 to 3 with weight 1 and
 caps of 255 and leaves slot 62 unbound. The port weights stay at 1, the memory
@@ -907,10 +914,11 @@ never below the handshake figure, and the mean and least number of cycles from
 the R handshake of a slot's read to the grant of the next read of that slot.
 
 With the current arbiter, seeds 307, 308 and 309 (``make test``) give the
-figures below, and two more seeds of each test gave the same figures to within
-0.03. ``top_cap_slots`` fails and is listed in ``dv/known_issues.txt``. There a
-read that waits when its slot's room returns is granted 9.2 to 9.5 cycles after
-the R handshake on average and 5 at the least, with either number of slots.
+figures below, and two more seeds of each test gave the same grant monitor
+figures to within 0.03. ``top_cap_slots`` fails and is listed in
+``dv/known_issues.txt``. There a read that waits when its slot's room returns is
+granted 9.2 to 9.5 cycles after the R handshake on average and 5 at the least,
+with either number of slots.
 
 .. list-table::
    :header-rows: 1
@@ -921,16 +929,21 @@ the R handshake on average and 5 at the least, with either number of slots.
      - Handshakes
    * - ``top_refusal_debt``
      - 0.972, and 0.977 in the window after the switch
-     - 0.935, and 0.943 in the window after the switch
+     - 0.760, and 0.778 in the window after the switch
    * - ``top_refusal_closing``
      - 0.985 (port 1)
-     - 0.993
+     - 0.987
    * - ``top_cap_slots``, 2 slots
      - 0.264
-     - 0.186, the same with both placements
+     - 0.183, the same with both placements
    * - ``top_cap_slots``, 8 slots
      - 0.377
      - 0.298, the same with both placements
+
+The handshake figure of ``top_refusal_debt`` lies below the monitor's because
+ports 0 and 2, held by their 16 write trackers, have most of their partial
+writes granted within a few cycles of their earliest grant and count as
+backlogged in about half of the cycles.
 
 Correction search
 -----------------

@@ -1,10 +1,12 @@
 `timescale 1ns / 1ps
 
 // Backlog, owed and received MAC slots of every source, from the arbiter's ports alone. An
-// entry counts as waiting from the cycle after its append, since acceptance is not visible here.
-// That is four cycles earlier than the specification's seven after acceptance for an arrival
-// merged at once, and later for one that waits for the merge or is woken after a predecessor.
-// The late figures count a merged entry (lanes M0 and M1) only from five cycles after its append.
+// entry counts as waiting from the cycle after its append, since arrival is not visible here.
+// The specification counts a request from ten cycles after its arrival, its earliest grant. An
+// arrival merged at once is therefore counted seven cycles early, and one that waits more than
+// seven cycles for the merge or is woken after a predecessor is counted late. The late figures
+// count a merged entry (lanes M0 and M1) only from five cycles after its append, which is still
+// three cycles early for an arrival merged at once.
 // A refusal counts as one MAC slot received, and a queued entry that would be refused counts as
 // backlog.
 /* verilator lint_off UNUSEDSIGNAL */

@@ -11,6 +11,9 @@ package smie_tb_pkg;
   typedef class smie_env;
   typedef class smie_tests;
 
+  // cycles from the arrival of a request to its earliest grant
+  localparam int ARRIVAL_TO_GRANT = 10;
+
   `include "smie_tb_aes.svh"
   `include "smie_tb_model.svh"
   `include "smie_tb_model_search.svh"

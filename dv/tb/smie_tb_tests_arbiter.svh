@@ -306,7 +306,7 @@ class smie_cap_slots_test extends smie_arbiter_test;
     foreach (meter.ops[n]) begin
       smie_rate_op op = meter.ops[n];
       if (op.port != 1 || op.kind != smie_rate_meter::READ || op.answer < 0) continue;
-      if (last.exists(op.slot) && op.arrival + longint'(meter.ready_delay) <= last[op.slot] &&
+      if (last.exists(op.slot) && op.arrival + longint'(ARRIVAL_TO_GRANT) <= last[op.slot] &&
           op.grant < longint'(1) << 40) begin
         int gap = int'(op.grant - last[op.slot]);
         total += longint'(gap);

@@ -147,7 +147,6 @@ class smie_share_op;
   int              slot;
   smie_line_addr_t line;
   int              cost;
-  longint          accepted;
   longint          arrival;
   longint          answer    = -1;
   int              first;
@@ -202,7 +201,6 @@ class smie_share_meter;
   smie_env         env;
   int              weights     [4];
   int              window              = 10000;
-  int              ready_delay         = 7;
   int              maint_weight        = 1;
   bit              recording;
   smie_share_op    ops         [$];
@@ -245,7 +243,6 @@ class smie_share_meter;
     op.slot = t.slot;
     op.line = t.line;
     op.cost = op.refused ? 0 : (op.partial ? 2 : 1);
-    op.accepted = t.addr_cycle;
     op.arrival = t.arrival_cycle;
     ops.push_back(op);
     open[t.port][t.is_write][op.id].push_back(op);
@@ -495,10 +492,10 @@ class smie_share_meter;
       int cap = cap_of(op);
       longint lo, hi;
 
-      // certainly waiting once past intake with its line and same-id predecessor done, room
-      // under the cap and before its earliest grant
+      // certainly waiting from ten cycles after arrival with its line and same-id predecessor
+      // done, room under the cap and before its earliest grant
       if (op.matched && !op.refused) begin
-        lo = later(later(op.arrival + ready_delay, op.line_free),
+        lo = later(later(op.arrival + ARRIVAL_TO_GRANT, op.line_free),
                    op.id_pred != null ? op.id_pred.grant_hi : -1);
         hi = earlier(op.grant_lo, to);
         for (longint t = later(lo, from); t < hi; t++)
@@ -514,7 +511,7 @@ class smie_share_meter;
         smie_share_op pred = op.id_pred;
         int pred_key = pred.slot * 2 + int'(pred.is_write);
         int pred_cap = cap_of(pred);
-        lo = later(later(later(op.arrival, pred.arrival) + ready_delay,
+        lo = later(later(later(op.arrival, pred.arrival) + ARRIVAL_TO_GRANT,
                          later(op.line_free, pred.line_free)),
                    later(pred.grant_lo, pred.id_pred != null ? pred.id_pred.grant_hi : -1));
         hi = earlier(earlier(pred.grant_hi, op.grant_lo), to);
@@ -524,9 +521,9 @@ class smie_share_meter;
             sure[op.port].n[t-from] = 1;
       end
 
-      // possibly waiting from intake to its latest grant, unless a line predecessor or the cap
-      // certainly holds it, and a write not before its data is in
-      lo = later(later(op.accepted + ready_delay, op.arrival), op.line_busy);
+      // possibly waiting from ten cycles after arrival to its latest grant, unless a line
+      // predecessor or the cap certainly holds it
+      lo = later(op.arrival + ARRIVAL_TO_GRANT, op.line_busy);
       hi = earlier(op.grant_hi, to);
       for (longint t = later(lo, from); t < hi; t++)
         if (op.refused || certain[key].n[t-from] < cap) maybe[op.port].n[t-from] = 1;
@@ -748,8 +745,8 @@ class smie_fairness_test extends smie_order_test;
     high = delays.size() > 0 ? delays[delays.size() * 9 / 10] : -1;
   endfunction
 
-  // Lowest shares with every port also counted backlogged while more of its requests are seven
-  // cycles past acceptance than it has appended, which takes in the requests that wait for the
+  // Lowest shares with every port also counted backlogged while more of its requests are ten
+  // cycles past arrival than it has appended, which takes in the requests that wait for the
   // merge. Line and ID waits and caps are not checked for them, so this counts too much.
   function void wide_lowest(longint from, longint to, output real lowest[4], output longint at[4]);
     int span = int'(to - from);
@@ -761,7 +758,7 @@ class smie_fairness_test extends smie_order_test;
       int appended = 0;
       foreach (meter.ops[n])
         if (meter.ops[n].port == p && !meter.ops[n].refused)
-          ready.push_back(meter.later(meter.ops[n].accepted + meter.ready_delay, meter.ops[n].arrival));
+          ready.push_back(meter.ops[n].arrival + ARRIVAL_TO_GRANT);
       ready.sort();
       wide[p] = new[span];
       for (int i = 0; i < span; i++) begin

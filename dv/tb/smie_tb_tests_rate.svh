@@ -26,7 +26,6 @@ class smie_rate_meter;
   int              weights      [4]   = '{1, 1, 1, 1};
   int              caps         [4]   = '{0, 0, 0, 0};
   int              window             = 10000;
-  int              ready_delay        = 7;
   int              lag          [4]   = '{12, 39, 12, 3};
   int              quickest     [4]   = '{-1, -1, -1, -1};
   int              slot_cap     [int];
@@ -149,9 +148,9 @@ class smie_rate_meter;
     end
     quickest[kind] = int'(ops[0].first - ops[0].arrival);
     if (ops[0].answer >= 0) residency[kind] = int'(ops[0].answer - ops[0].arrival);
-    if (quickest[kind] < lag[kind] + ready_delay)
+    if (quickest[kind] < lag[kind] + ARRIVAL_TO_GRANT)
       env.error($sformatf("request kind %0d alone reached its first handshake %0d cycles after arrival, before the %0d of the specification",
-                          kind, quickest[kind], lag[kind] + ready_delay));
+                          kind, quickest[kind], lag[kind] + ARRIVAL_TO_GRANT));
   endfunction
 
   // a span of cycles clipped to the record, as indices
@@ -189,7 +188,7 @@ class smie_rate_meter;
 
     foreach (ops[n]) begin
       smie_rate_op op = ops[n];
-      longint due = op.arrival + longint'(ready_delay);
+      longint due = op.arrival + longint'(ARRIVAL_TO_GRANT);
       bit capped = op.kind != REFUSED && slot_cap.exists(op.slot);
       int lo, hi;
       if (clip(due, op.grant, lo, hi)) begin
