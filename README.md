@@ -145,14 +145,15 @@ targets are the requirements' figures.
 | Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.979 | `make test` (`top_throughput`) |
 | Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.980 | `make test` (`top_throughput_pool`) |
 | Downstream lines per cycle with reads alone, then full writes alone, four ports, memory latency 4 to 8, over 5,000 cycles | one verified line per cycle (test at least 0.98) | 1.000 and 1.000 | `make test` (`top_rate_one_class`) |
-| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 97.2% | `make test` (`top_rate_weights`) |
+| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 49.8%, a miss with weights 1, 1, 1, 4 (Known issues), and 97.2% with 2, 4, 4, 4 | `make test` (`top_rate_weights`) |
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.477 | `make test` (`top_maint_weight`) |
 | Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.6% | `make test` (`top_refusal_share`) |
-| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 64.0%, a miss (Known issues) | `make test` (`top_cap_return`) |
+| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 63.6%, a miss (Known issues) | `make test` (`top_cap_return`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
-| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 25.2 mean | `make test` (`top_latency`) |
-| Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 28 worst, 26.3 mean (seed 57) | `make test` (`top_latency_mixed`) |
+| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
+| Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
+| Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 45, a miss (Known issues), and 27 with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
 | Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
 | Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
@@ -437,25 +438,42 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Three tests are listed.
+pass fails the run until it is removed from the list. Five tests are listed.
 
 - `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
-  slot has a read cap of 4, receives 0.640 of the share owed over the cycles in
+  slot has a read cap of 4, receives 0.636 of the share owed over the cycles in
   which it has room under its cap (seed 306), against at least 0.90. A read
   whose room has returned is granted at the earliest three cycles after the
   upstream R handshake that returns it, and then waits for its turn among the
   ports (`doc/design_review.rst`, row 36).
 - `top_cap_slots` fails and is listed. Port 1 (weight 4) reading through two
-  or eight slots at a read cap of 1 receives 0.186 and 0.298 of the share owed
+  or eight slots at a read cap of 1 receives 0.183 and 0.298 of the share owed
   over the cycles in which one of its slots has room and a waiting read (seed
   309), because a read whose room returns is granted 9.5 cycles after the R
   handshake on average (row 44).
+- `top_latency_reorder` fails and is listed. With a memory that returns due
+  lines in a random order at 90% load, reads are released up to 45 cycles after
+  their first RVALID (seed 58), against 40. A verified line waits at the read
+  verifier's release, which serves one response per cycle over the four ports
+  while the MAC gives a line in every cycle.
+- `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
+  reads alone, ports 0 to 2 receive 0.551, 0.498 and 0.498 of their shares in
+  their worst windows (seed 303). The arbiter gives the four ports 0.14, 0.14,
+  0.14 and 0.56 MAC slots per cycle, the ratio of their weights. Port 3 is held
+  by its 32 read trackers, and most of its reads are granted in the cycle in
+  which they first count as waiting (ten cycles after arrival), so it counts as
+  backlogged in 5,426 of the 20,000 cycles, and in the other cycles ports 0 to 2
+  are owed a third of a MAC slot each. Counted from seven cycles after
+  acceptance, the definition the specification held before, the lowest share
+  was 0.972.
 - `top_write_share` fails and is listed. Port 2 (weight 2) sending only full
   writes beside three ports whose reads and partial writes keep the MAC input
   busy receives 0.738 of its share in its worst window with a memory that
-  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90
-  (rows 72 and 73). It received 0.443 under the MAC input rule this tree
-  replaced.
+  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90.
+  These figures come from the grant monitor, which counts a request as waiting
+  from its append to a ready list, three cycles before the specification's ten
+  cycles after arrival, so they rest on that count. Counted at the ports from
+  ten cycles after arrival, port 2 receives 0.882.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
   specification counts it from ten cycles after its arrival. With two merge
