@@ -471,8 +471,9 @@ pass fails the run until it is removed from the list. Five tests are listed.
   busy receives 0.738 of its share in its worst window with a memory that
   pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90.
   These figures come from the grant monitor, which counts a request as waiting
-  from its append to a ready list, three cycles before the specification's ten
-  cycles after arrival, so they rest on that count. Counted at the ports from
+  from its append to a ready list, seven cycles before the specification's ten
+  cycles after arrival for a request merged at once, so they rest on that
+  count. Counted at the ports from
   ten cycles after arrival, port 2 receives 0.882.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
