@@ -173,8 +173,7 @@ counts the picks and the ready-list entries at its ports (`doc/testplan.rst`,
 Fairness). It counts a request as waiting from its append to a ready list,
 where the specification counts it from ten cycles after its arrival, which the
 arbiter does not see. The bounds that `top_fairness` still takes from the port
-handshakes, 86.6% to 109.8% for port 2 with seed 54, hold the monitor's figure
-in every window.
+handshakes hold the monitor's figure in every window (seed 54).
 
 ### Synthesis
 
@@ -477,8 +476,10 @@ pass fails the run until it is removed from the list. Five tests are listed.
   ten cycles after arrival, port 2 receives 0.882.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
-  specification counts it from ten cycles after its arrival. With two merge
-  lanes a request waits little at the merge, so the two counts are close.
+  specification counts it from ten cycles after its arrival, so a request
+  merged at once is counted seven cycles early. The bounds that the test takes
+  from the port handshakes, counted as the specification counts, hold the
+  monitor's figure in every window.
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
