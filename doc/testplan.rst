@@ -321,6 +321,12 @@ fails when the figure misses it.
        random order and one with a memory that returns them in order
      - At most 40 cycles in every run, an accepted load at most 0.02 below the
        offered load
+   * - ``top_refusal_flood_release``
+     - The same while port 0 floods reads of an unbound slot beside reads of
+       its own slot, with a memory that returns due lines in a random order,
+       and the cycles of a ``slot_release`` of port 0's slot
+     - At most 40 cycles, the release completed within a watchdog of 5,000
+       cycles
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
@@ -450,6 +456,32 @@ passed in a random order, which AXI allows because the downstream requests
 carry different IDs. In the fifth it answers them in address handshake order. In each run every read must be
 released within 40 cycles, and the accepted load must be at least the load
 placed over the 6,000 cycles less 0.02.
+
+``top_refusal_flood_release`` uses the slots, weights and caps of
+``top_latency_reorder`` and its memory that answers due lines in a random
+order, and leaves slot 60 unbound. For 3,000 cycles ports 1 to 3 each place a
+read of their own slot in every cycle with probability 0.225, with an ID drawn
+from 0 to 15, and port 0 reads slot 9 with probability 0.1, with an ID drawn
+from 16 to 31. This offers 0.775 lines per cycle, below the 90% load at which
+the budget of 40 cycles is given. Port 0 also keeps two reads of slot 60 waiting
+at its AR channel, each to a new line and with IDs 0 to 15 in turn, so its
+trackers fill with refusals wherever its reads of slot 9 leave room. The host
+page writes the ``slot_release`` of slot 9 300 cycles before the end of the
+load, and port 0 goes on reading slot 9 and flooding until both the release
+and the 3,000 cycles are over.
+
+Every read of a bound slot must be released within 40 cycles, counted as in
+``top_latency_reorder``. Every request must be answered, and every read of slot
+60 with SLVERR and without a memory access. The scoreboard pairs the responses
+of one ID with its reads in AR order, so a response out of order shows as wrong
+data. A read of slot 9 that arrives 3 cycles before the CMD write or later must
+be answered with SLVERR, and one answered with OKAY must have its R handshake
+no later than the cycle of the ``CMD_STATUS`` read that sees BUSY clear. The
+specification gives no cycle bound for a release, which waits for the
+operations of its slot however long they take. The test therefore checks
+completion within a watchdog of 5,000 cycles from the CMD write and prints the
+cycles taken. With seed 316 (``make test``) the reads of slot 9 miss the 40
+cycles, and the test is listed in ``dv/known_issues.txt``.
 
 Fairness
 ~~~~~~~~

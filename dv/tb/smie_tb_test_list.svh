@@ -120,6 +120,10 @@ class smie_tests;
         smie_latency_reorder_test t = new(name);
         return t;
       end
+      "top_refusal_flood_release": begin
+        smie_refusal_flood_release_test t = new(name);
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;

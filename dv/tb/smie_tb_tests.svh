@@ -1290,6 +1290,190 @@ class smie_latency_reorder_test extends smie_latency_mixed_test;
   endtask
 endclass
 
+// port 0 floods reads of an unbound slot beside reads of its own slot over the reordering memory,
+// and its slot is released near the end while the flood goes on
+class smie_refusal_flood_release_test extends smie_latency_reorder_test;
+  int           unbound_slot     = 60;
+  int           bound_permille   = 100;
+  int           flood_ids        = 16;
+  int           flood_depth      = 2;
+  int           release_lead     = 300;
+  int           release_watchdog = 5000;
+  bit           flooding;
+  longint       flood_end;
+  int           flood_count;
+  int           placed          [4];
+  smie_axi_item flood_reads     [$];
+  smie_axi_item bound_reads     [$];
+
+  function new(string name);
+    super.new(name);
+    span_cycles = 3000;
+  endfunction
+
+  // reads of ports 1 to 3 at their own slots, placed ahead
+  function void schedule_others(longint base);
+    for (int p = 1; p < 4; p++)
+      for (int c = 0; c < span_cycles; c++)
+        if ($urandom_range(999) < permille) begin
+          smie_axi_item item = env.read(p, slots[p], wide_line(slots[p]), $urandom_range(ids - 1));
+          item.not_before = base + longint'(c);
+          placed[p]++;
+        end
+  endfunction
+
+  // Port 0 shares one AR queue between its slot and the flood, so its reads are pushed in their
+  // cycle and the flood only keeps the queue two deep, enough for an AR in every cycle.
+  task flood(longint base);
+    longint due[$];
+    for (int c = 0; c < span_cycles; c++)
+      if ($urandom_range(999) < bound_permille) due.push_back(base + longint'(c));
+    while (flooding) begin
+      while (due.size() > 0 && due[0] <= env.ctl.cycle) begin
+        void'(due.pop_front());
+        bound_reads.push_back(env.read(0, slots[0], wide_line(slots[0]),
+                                       flood_ids + $urandom_range(ids - 1)));
+        placed[0]++;
+      end
+      while (env.agents[0].ar_q.size() < flood_depth) begin
+        flood_reads.push_back(env.read(0, unbound_slot, region(unbound_slot, flood_count),
+                                       flood_count % flood_ids));
+        flood_count++;
+        placed[0]++;
+      end
+      env.cycles(1);
+    end
+  endtask
+
+  // CMD written on the host page, then BUSY polled up to the watchdog
+  task release_bound(output longint written, output longint done);
+    bit [31:0] value;
+    int slot = slots[0];
+    done = -1;
+    env.sb.fuzz_slot(slot);
+    env.apb.write(0, REG_ARG_SLOT, 32'(slot));
+    env.apb.write(0, REG_CMD, 32'(CMD_SLOT_RELEASE));
+    written = env.apb.done_cycle;
+    do env.apb.read(0, REG_CMD_STATUS, value);
+    while ((value & CMD_STATUS_BUSY_MASK) != 0 &&
+           env.apb.done_cycle - written <= longint'(release_watchdog));
+    if ((value & CMD_STATUS_BUSY_MASK) != 0) begin
+      env.error($sformatf("slot_release(%0d) still busy %0d cycles after its CMD write", slot,
+                          env.apb.done_cycle - written));
+      return;
+    end
+    done = env.apb.done_cycle;
+    if (int'(value & CMD_STATUS_CODE_MASK) != int'(STATUS_OK))
+      env.error($sformatf("slot_release(%0d) status %0d", slot, value & CMD_STATUS_CODE_MASK));
+    env.model.release_slot(slot);
+  endtask
+
+  function void check_release(longint written, longint done);
+    int in_flight = 0;
+    int served = 0;
+    int refused = 0;
+    longint last_before = -1;
+    foreach (bound_reads[i]) begin
+      smie_axi_item item = bound_reads[i];
+
+      // the agent stamps the cycle after each handshake
+      longint arrival = item.addr_cycle - 1;
+      longint answer = item.resp_cycle - 1;
+      if (item.resp == 2'b00) served++;
+      else refused++;
+      if (arrival < written && answer >= written) in_flight++;
+      if (arrival < written - 3 && answer > last_before) last_before = answer;
+      if (done >= 0 && item.resp == 2'b00 && answer > done)
+        env.error($sformatf("read of slot %0d id %0d answered OKAY at %0d, after the release completed at %0d",
+                            slots[0], item.id, answer, done));
+      if (arrival >= written - 3 && item.resp != 2'b10)
+        env.error($sformatf("read of slot %0d id %0d arrived at %0d, CMD written at %0d, answered with resp %0d",
+                            slots[0], item.id, arrival, written, item.resp));
+    end
+    $display("%s: port 0 slot %0d, %0d reads served and %0d refused, %0d open at the CMD write",
+             name, slots[0], served, refused, in_flight);
+    if (done >= 0)
+      $display("%s: slot_release(%0d) done %0d cycles after its CMD write, %0d after the last answer of a read that arrived more than 3 cycles before it (watchdog %0d)",
+               name, slots[0], done - written, done - last_before, release_watchdog);
+  endfunction
+
+  task run();
+    longint base;
+    longint written;
+    longint done;
+    longint answers[4];
+    setup();
+    env.ddr.out_of_order = 1'b1;
+    env.wait_idle();
+    start_load();
+    for (int p = 0; p < 4; p++) answers[p] = env.sb.port_answers[p];
+    base = env.ctl.cycle + 4;
+    schedule_others(base);
+    flooding = 1'b1;
+    fork
+      flood(base);
+    join_none
+
+    while (env.ctl.cycle < base + longint'(span_cycles - release_lead)) env.cycles(1);
+    release_bound(written, done);
+    while (env.ctl.cycle < base + longint'(span_cycles)) env.cycles(1);
+    flooding = 1'b0;
+    flood_end = env.ctl.cycle;
+    env.wait_idle();
+
+    figures("refusal flood", 40);
+    for (int p = 0; p < 4; p++) begin
+      longint seen = env.sb.port_answers[p] - answers[p];
+      longint worst = 0;
+      int over = 0;
+      foreach (env.sb.timings[i])
+        if (env.sb.timings[i].port == p) begin
+          if (env.sb.timings[i].added() > worst) worst = env.sb.timings[i].added();
+          if (env.sb.timings[i].added() > 40) over++;
+        end
+      $display("%s: port %0d placed %0d reads, %0d answered, added latency worst %0d cycles, %0d reads above 40",
+               name, p, placed[p], seen, worst, over);
+      if (seen != longint'(placed[p]))
+        env.error($sformatf("port %0d: %0d answers to %0d reads", p, seen, placed[p]));
+    end
+    show_wait();
+    $display("%s: port 0 flooded %0d reads of slot %0d in %0d cycles, %0d answered with SLVERR",
+             name, flood_reads.size(), unbound_slot, flood_end - base, count_refused(flood_reads));
+    if (count_refused(flood_reads) != flood_reads.size())
+      env.error("a read of the unbound slot was not refused");
+    check_release(written, done);
+    foreach (env.ddr.touched[l])
+      if (l >= region(unbound_slot, 0) && l < region(unbound_slot + 1, 0))
+        env.error($sformatf("line %0h of slot %0d reached memory", l, unbound_slot));
+    finish();
+  endtask
+
+  // responses that left port 0 while its slowest verified read waited
+  function void show_wait();
+    smie_sb_timing worst;
+    int refusals = 0;
+    int reads = 0;
+    foreach (env.sb.timings[i])
+      if (env.sb.timings[i].port == 0 && (worst == null || env.sb.timings[i].added() > worst.added()))
+        worst = env.sb.timings[i];
+    if (worst == null) return;
+    foreach (flood_reads[i])
+      if (flood_reads[i].resp_cycle > worst.start() && flood_reads[i].resp_cycle <= worst.valid)
+        refusals++;
+    foreach (bound_reads[i])
+      if (bound_reads[i].resp_cycle > worst.start() && bound_reads[i].resp_cycle <= worst.valid)
+        reads++;
+    $display("%s: in the %0d cycles from @%0d to @%0d port 0 answered %0d reads of slot %0d and %0d of slot %0d",
+             name, worst.added(), worst.start(), worst.valid, refusals, unbound_slot, reads, slots[0]);
+  endfunction
+
+  function int count_refused(smie_axi_item items[$]);
+    int count = 0;
+    foreach (items[i]) if (items[i].resp_done && items[i].resp == 2'b10) count++;
+    return count;
+  endfunction
+endclass
+
 class smie_maint_cmds_test extends smie_top_test;
   function new(string name);
     super.new(name);
