@@ -673,17 +673,21 @@ Count  Register                                  Unit
 24     R output buffer                           ``smie_ingress``
 =====  ========================================  ==========================
 
+Responses of one port and ID leave in AR order, so a line that the memory
+returns before an earlier same-ID line of its port can wait for that line's
+release, and that wait is not counted.
+
 An unloaded read finds RREADY high and is released 24 cycles after its first
-RVALID, within
-the budget of 26. The release pick of the read verifier looks at the fresh MAC
-output in the cycle it appears and sends it straight to the release register
-when its port has room and its tracker is first in ID order, so the response
-buffer adds no cycle. Under load a returned line can wait in the R slice while a
-partial-write merge or a write tag takes the MAC input, and a verified line can
-wait for the release pick, which serves one response per cycle over all ports.
-Merges come only from verified partial writes, and while returned lines wait the
-write tags take at most every other input cycle. The budget at 90% load is
-40 cycles, and the latency run measures it.
+RVALID, within the budget of 26. The release pick of its port looks at the
+fresh MAC output in the cycle it appears and sends it straight to the release
+register when the port has room and the tracker is first in ID order, so the
+response buffer adds no cycle. Under load a returned line can wait in the R
+slice while a partial-write merge or a write tag takes the MAC input. Merges
+come only from verified partial writes, and while returned lines wait the write
+tags take at most every other input cycle. Once verified, a line that is first
+in ID order is not held by the release of other ports or by lines that waited
+for their predecessors (see `Read verifier`_). The budget at 90% load is 40
+cycles, and the latency run measures it.
 
 Write path
 ~~~~~~~~~~
@@ -714,15 +718,60 @@ Refused writes get a B of SLVERR from the refusal output.
 Read verifier
 ~~~~~~~~~~~~~
 
-An OP_READ line at the MAC output writes its response entry, indexed by
-{port, read tracker}, and a refused read marks its entry ready with SLVERR and
-zero data. The release pick serves one response per cycle among ready entries
-whose tracker is first in ID order and whose port's R output buffer can take
-two more responses. The response is OKAY with poison 0 when the tag is equal,
-the generation current and there was no downstream error, and SLVERR otherwise,
-with poison set when the tag or the generation failed. Faults of all MAC
-output kinds are filed from here (READ, PWRITE, SCRUB, DN_READ), and the
-downstream port files DN_WRITE.
+The OP_READ line at the MAC output in the current cycle (the fresh line) is
+released at once or written to the response entry of its port and read tracker.
+A refused read marks its entry ready with SLVERR and zero data. The response is
+OKAY with poison 0 when the tag is equal, the generation current and there was
+no downstream error, and SLVERR otherwise, with poison set when the tag or the
+generation failed. Faults of all MAC output kinds are filed from here (READ,
+PWRITE, SCRUB, DN_READ), and the downstream port files DN_WRITE.
+
+Each port has its own response buffer of 32 lines indexed by read tracker, its
+own release pick and its own release register, so the four ports release
+independently. Up to four buffered responses and the fresh line can leave in
+one cycle. An entry is eligible when it is ready, its tracker is first in ID
+order (``ingress_rverify_order_ok``) and the R output buffer of its port can
+take two more responses (``ingress_rverify_room``). The fresh line is eligible
+at its port under the same two conditions. Every entry carries a first mark,
+which is set when the entry is written by a line whose tracker was first in ID
+order in that cycle. A refused read is written without the mark. In every cycle
+each port picks the highest-ranked eligible candidate below.
+
+====  ===================================================================
+Rank  Candidate
+====  ===================================================================
+1     Entry with the first mark, lowest tracker first
+2     Fresh line
+3     Entry without the first mark, lowest tracker first
+====  ===================================================================
+
+A fresh line that is not picked is written to its entry in the same cycle. A
+picked entry is cleared and read from the buffer of its port. The pick of
+cycle t is in the release register of the port in cycle t + 1
+(``rverify_ingress_r_valid[p]`` and ``rverify_ingress_r[p]``), where the
+buffer read data stand in for the data field. One bypass data register serves
+all ports, because at most one port picks the fresh line in a cycle.
+
+The ranks follow from the way the read latency is counted (see `Read latency`_).
+A line that was first in ID order when verified has been counted since its first
+RVALID, and it can be left in the buffer only by a cycle without room. A line
+that waited for a same-ID predecessor is counted from that predecessor's
+release. While the master takes every R beat of a port (RREADY high and no burst
+answer in progress), the R output buffer of the port holds at most one response
+and room never falls. The port then holds no entry with the first mark, and a
+line that is first in ID order leaves the read verifier in the cycle after it
+leaves the MAC. An entry without the first mark is eligible two cycles after the
+pick of its predecessor, in the cycle in which the predecessor is valid on the R
+channel, and then waits only for other responses of its port, one per cycle
+while the port has room. A tracker released here can come back only after its
+next read has passed the request path, the memory and the MAC, which takes more
+than 31 cycles, so at most 31 responses go ahead of the entry and it is valid on
+the R channel at most 33 cycles after its predecessor.
+
+Within a rank the lowest tracker goes first. Ordering by age instead would need
+a 32 x 32 age matrix in every port and would tighten neither bound, because
+rank 1 stays empty while the port has room and the bound of rank 3 comes from
+the number of trackers.
 
 Downstream port
 ~~~~~~~~~~~~~~~
@@ -1258,10 +1307,10 @@ layout and carry behavioural models for simulation.
      - 256 x 46
      - 1R1W
      - ``fakeregfile_128x64`` x 2
-   * - Read response buffer
-     - 128 x 512
+   * - Read response buffers, one per port
+     - 4 x 32 x 512
      - 1R1W
-     - ``fakeregfile_128x64`` x 8
+     - ``fakeregfile_64x64`` x 8 per port, half of each used
    * - Fault queues, one bank per filing port
      - 2 x 128 x 50
      - 1R1W

@@ -22,7 +22,7 @@ module smie_rverify
     input  logic      [NUM_PORTS-1:0][NUM_RD_TRK-1:0] ingress_rverify_order_ok,
     input  logic      [NUM_PORTS-1:0]                 ingress_rverify_room,
     output logic      [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
-    output smie_rsp_t                                 rverify_ingress_r,
+    output smie_rsp_t [NUM_PORTS-1:0]                 rverify_ingress_r,
 
     // faults from the mac result
     output logic                       rverify_faultq_valid,
@@ -76,85 +76,81 @@ module smie_rverify
 
   // entry state
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_ready_q;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_first_q;
   entry_meta_t [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_meta_q;
 
-  // release candidates, buffered entries per port and the fresh line
+  // release candidates of each port
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_eligible;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_first_eligible;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_class_eligible;
+  logic        [NUM_PORTS-1:0]                 rel_port_has_first;
   logic        [NUM_PORTS-1:0]                 rel_port_has_entry;
-  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_entry_trk;
   logic        [NUM_PORTS-1:0]                 rel_port_bypass;
-  logic        [NUM_PORTS-1:0]                 rel_port_eligible;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_entry_trk;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       rel_entry_eligible[port] = entry_ready_q[port] & ingress_rverify_order_ok[port]
           & {NUM_RD_TRK{ingress_rverify_room[port]}};
+      rel_first_eligible[port] = rel_entry_eligible[port] & entry_first_q[port];
+      rel_port_has_first[port] = |rel_first_eligible[port];
       rel_port_has_entry[port] = |rel_entry_eligible[port];
+      rel_class_eligible[port] = rel_port_has_first[port]
+          ? rel_first_eligible[port]
+          : rel_entry_eligible[port];
       rel_port_bypass[port] = mac_out_read_s0 && mac_out_port_s0 == PORT_W'(port)
           && ingress_rverify_order_ok[port][mac_out_trk_s0] && ingress_rverify_room[port];
-      rel_port_eligible[port] = rel_port_has_entry[port] || rel_port_bypass[port];
     end
   end
 
-  // lowest eligible tracker of each port
+  // lowest eligible tracker of the leading class
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       rel_port_entry_trk[port] = '0;
       for (int trk = NUM_RD_TRK - 1; trk >= 0; trk--) begin
-        if (rel_entry_eligible[port][trk]) begin
+        if (rel_class_eligible[port][trk]) begin
           rel_port_entry_trk[port] = RD_TRK_W'(trk);
         end
       end
     end
   end
 
-  // round robin over ports
-  logic        [  PORT_W-1:0] rel_last_port_q;
-  logic                       rel_pick_valid;
-  logic        [  PORT_W-1:0] rel_pick_port;
-  logic                       rel_pick_bypass;
-  logic                       rel_pick_entry;
-  logic        [RD_TRK_W-1:0] rel_pick_trk;
-  entry_meta_t                rel_pick_meta;
+  // Lines that were first in ID order when verified go ahead of the fresh line, which goes ahead
+  // of lines that waited for a predecessor and of refusals. The first kind waited only for room.
+  logic        [NUM_PORTS-1:0]               rel_pick_valid;
+  logic        [NUM_PORTS-1:0]               rel_pick_entry;
+  logic        [NUM_PORTS-1:0]               rel_pick_bypass;
+  logic        [NUM_PORTS-1:0][RD_TRK_W-1:0] rel_pick_trk;
+  entry_meta_t [NUM_PORTS-1:0]               rel_pick_meta;
 
   always_comb begin
-    rel_pick_valid = 1'b0;
-    rel_pick_port  = rel_last_port_q;
-    for (int unsigned offset = 1; offset <= NUM_PORTS; offset++) begin
-      if (!rel_pick_valid && rel_port_eligible[PORT_W'(rel_last_port_q+offset)]) begin
-        rel_pick_valid = 1'b1;
-        rel_pick_port  = PORT_W'(rel_last_port_q + offset);
-      end
-    end
-  end
-
-  // a buffered entry of the picked port goes ahead of the fresh line
-  assign rel_pick_entry = rel_pick_valid && rel_port_has_entry[rel_pick_port];
-  assign rel_pick_bypass = rel_pick_valid && !rel_port_has_entry[rel_pick_port];
-  assign rel_pick_trk = rel_pick_entry ? rel_port_entry_trk[rel_pick_port] : mac_out_trk_s0;
-  assign rel_pick_meta = rel_pick_bypass
-      ? mac_out_meta_s0
-      : entry_meta_q[rel_pick_port][rel_pick_trk];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_last_port_q <= '0;
-    end else if (rel_pick_valid) begin
-      rel_last_port_q <= rel_pick_port;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      rel_pick_entry[port] = rel_port_has_first[port]
+          || (rel_port_has_entry[port] && !rel_port_bypass[port]);
+      rel_pick_bypass[port] = rel_port_bypass[port] && !rel_port_has_first[port];
+      rel_pick_valid[port] = rel_pick_entry[port] || rel_pick_bypass[port];
+      rel_pick_trk[port] = rel_pick_entry[port] ? rel_port_entry_trk[port] : mac_out_trk_s0;
+      rel_pick_meta[port] = rel_pick_bypass[port]
+          ? mac_out_meta_s0
+          : entry_meta_q[port][rel_port_entry_trk[port]];
     end
   end
 
   // entry flags
   logic mac_out_store_s0;
+  logic mac_out_first_s0;
 
-  assign mac_out_store_s0 = mac_out_read_s0 && !rel_pick_bypass;
+  assign mac_out_store_s0 = mac_out_read_s0 && !rel_pick_bypass[mac_out_port_s0];
+  assign mac_out_first_s0 = ingress_rverify_order_ok[mac_out_port_s0][mac_out_trk_s0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_ready_q <= '0;
     end else begin
-      if (rel_pick_entry) begin
-        entry_ready_q[rel_pick_port][rel_pick_trk] <= 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (rel_pick_entry[port]) begin
+          entry_ready_q[port][rel_pick_trk[port]] <= 1'b0;
+        end
       end
       if (mac_out_store_s0) begin
         entry_ready_q[mac_out_port_s0][mac_out_trk_s0] <= 1'b1;
@@ -167,74 +163,78 @@ module smie_rverify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_meta_q <= '0;
+      entry_first_q <= '0;
+      entry_meta_q  <= '0;
     end else begin
       if (mac_out_store_s0) begin
-        entry_meta_q[mac_out_port_s0][mac_out_trk_s0] <= mac_out_meta_s0;
+        entry_first_q[mac_out_port_s0][mac_out_trk_s0] <= mac_out_first_s0;
+        entry_meta_q[mac_out_port_s0][mac_out_trk_s0]  <= mac_out_meta_s0;
       end
       if (refuse_read_s0) begin
-        entry_meta_q[refuse_port_s0][refuse_trk_s0] <= refuse_meta_s0;
+        entry_first_q[refuse_port_s0][refuse_trk_s0] <= 1'b0;
+        entry_meta_q[refuse_port_s0][refuse_trk_s0]  <= refuse_meta_s0;
       end
     end
   end
 
-  // response buffer
-  logic [DATA_W-1:0] rbuf_rd_data_s1;
-
-  smie_ram_1r1w #(
-      .DEPTH(RBUF_DEPTH),
-      .WIDTH(DATA_W)
-  ) u_rbuf (
-      .clk    (clk),
-      .wr_en  (mac_out_store_s0),
-      .wr_addr({mac_out_port_s0, mac_out_trk_s0}),
-      .wr_data(mac_out.data),
-      .rd_en  (rel_pick_entry),
-      .rd_addr({rel_pick_port, rel_pick_trk}),
-      .rd_data(rbuf_rd_data_s1)
-  );
-
-  // output register, the buffer read data stands in for it on a buffered release
-  logic                       rel_bypass_s1_q;
-  logic        [RD_TRK_W-1:0] rel_trk_s1_q;
-  entry_meta_t                rel_meta_s1_q;
-  logic        [  DATA_W-1:0] rel_bypass_data_s1_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rverify_ingress_r_valid <= '0;
-      rel_bypass_s1_q         <= 1'b0;
-      rel_trk_s1_q            <= '0;
-      rel_meta_s1_q           <= '0;
-    end else begin
-      rverify_ingress_r_valid <= '0;
-      if (rel_pick_valid) begin
-        rverify_ingress_r_valid[rel_pick_port] <= 1'b1;
-        rel_bypass_s1_q <= rel_pick_bypass;
-        rel_trk_s1_q <= rel_pick_trk;
-        rel_meta_s1_q <= rel_pick_meta;
-      end
-    end
-  end
+  // response buffer and release register of each port
+  logic [DATA_W-1:0] rel_bypass_data_s1_q;
 
   always_ff @(posedge clk) begin
-    if (rel_pick_bypass) begin
+    if (|rel_pick_bypass) begin
       rel_bypass_data_s1_q <= mac_out.data;
     end
   end
 
-  always_comb begin
-    rverify_ingress_r.trk     = rel_trk_s1_q;
-    rverify_ingress_r.resp    = rel_meta_s1_q.resp;
-    rverify_ingress_r.poison  = rel_meta_s1_q.poison;
-    rverify_ingress_r.slot    = rel_meta_s1_q.slot;
-    rverify_ingress_r.counted = rel_meta_s1_q.counted;
-    if (rel_bypass_s1_q) begin
-      rverify_ingress_r.data = rel_bypass_data_s1_q;
-    end else if (rel_meta_s1_q.no_data) begin
-      rverify_ingress_r.data = '0;
-    end else begin
-      rverify_ingress_r.data = rbuf_rd_data_s1;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic        [  DATA_W-1:0] rbuf_rd_data_s1;
+    logic                       rel_bypass_s1_q;
+    logic        [RD_TRK_W-1:0] rel_trk_s1_q;
+    entry_meta_t                rel_meta_s1_q;
+
+    smie_ram_1r1w #(
+        .DEPTH(NUM_RD_TRK),
+        .WIDTH(DATA_W)
+    ) u_rbuf (
+        .clk    (clk),
+        .wr_en  (mac_out_store_s0 && mac_out_port_s0 == PORT_W'(port)),
+        .wr_addr(mac_out_trk_s0),
+        .wr_data(mac_out.data),
+        .rd_en  (rel_pick_entry[port]),
+        .rd_addr(rel_pick_trk[port]),
+        .rd_data(rbuf_rd_data_s1)
+    );
+
+    // the buffer read data stands in for the register on a buffered release
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rverify_ingress_r_valid[port] <= 1'b0;
+        rel_bypass_s1_q               <= 1'b0;
+        rel_trk_s1_q                  <= '0;
+        rel_meta_s1_q                 <= '0;
+      end else begin
+        rverify_ingress_r_valid[port] <= rel_pick_valid[port];
+        if (rel_pick_valid[port]) begin
+          rel_bypass_s1_q <= rel_pick_bypass[port];
+          rel_trk_s1_q    <= rel_pick_trk[port];
+          rel_meta_s1_q   <= rel_pick_meta[port];
+        end
+      end
+    end
+
+    always_comb begin
+      rverify_ingress_r[port].trk     = rel_trk_s1_q;
+      rverify_ingress_r[port].resp    = rel_meta_s1_q.resp;
+      rverify_ingress_r[port].poison  = rel_meta_s1_q.poison;
+      rverify_ingress_r[port].slot    = rel_meta_s1_q.slot;
+      rverify_ingress_r[port].counted = rel_meta_s1_q.counted;
+      if (rel_bypass_s1_q) begin
+        rverify_ingress_r[port].data = rel_bypass_data_s1_q;
+      end else if (rel_meta_s1_q.no_data) begin
+        rverify_ingress_r[port].data = '0;
+      end else begin
+        rverify_ingress_r[port].data = rbuf_rd_data_s1;
+      end
     end
   end
 

@@ -230,7 +230,7 @@ module smie_top
   logic [NUM_PORTS-1:0][NUM_RD_TRK-1:0]    ingress_rverify_order_ok;
   logic [NUM_PORTS-1:0]                    ingress_rverify_room;
   logic [NUM_PORTS-1:0]                    rverify_ingress_r_valid;
-  smie_rsp_t                               rverify_ingress_r;
+  smie_rsp_t [NUM_PORTS-1:0]               rverify_ingress_r;
   logic [NUM_PORTS-1:0]                    wpath_ingress_bmac_valid;
   smie_bresp_t                             wpath_ingress_bmac;
   logic [NUM_PORTS-1:0]                    wpath_ingress_bref_valid;
@@ -310,7 +310,7 @@ module smie_top
       .ingress_rverify_order_ok   (ingress_rverify_order_ok[port]),
       .ingress_rverify_room       (ingress_rverify_room[port]),
       .rverify_ingress_r_valid    (rverify_ingress_r_valid[port]),
-      .rverify_ingress_r          (rverify_ingress_r),
+      .rverify_ingress_r          (rverify_ingress_r[port]),
       .wpath_ingress_bmac_valid   (wpath_ingress_bmac_valid[port]),
       .wpath_ingress_bmac         (wpath_ingress_bmac),
       .wpath_ingress_bref_valid   (wpath_ingress_bref_valid[port]),

@@ -8,18 +8,20 @@ module smie_rverify_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input smie_mac_out_t                                 mac_out,
     input smie_ctx_t                                     optable_refuse,
-    input smie_rsp_t                                     rverify_ingress_r,
+    input smie_rsp_t     [NUM_PORTS-1:0]                 rverify_ingress_r,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                          optable_refuse_valid,
     input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] ingress_rverify_order_ok,
     input logic          [NUM_PORTS-1:0]                 ingress_rverify_room,
     input logic          [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
     input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_ready_q,
-    input logic                                          rel_pick_valid,
-    input logic                                          rel_pick_entry,
-    input logic                                          rel_pick_bypass,
-    input logic          [   PORT_W-1:0]                 rel_pick_port,
-    input logic          [ RD_TRK_W-1:0]                 rel_pick_trk,
+    input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_first_q,
+    input logic          [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_eligible,
+    input logic          [NUM_PORTS-1:0]                 rel_port_bypass,
+    input logic          [NUM_PORTS-1:0]                 rel_pick_valid,
+    input logic          [NUM_PORTS-1:0]                 rel_pick_entry,
+    input logic          [NUM_PORTS-1:0]                 rel_pick_bypass,
+    input logic          [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_pick_trk,
     input logic                                          rverify_faultq_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input smie_fault_t                                   rverify_faultq_record
@@ -31,25 +33,12 @@ module smie_rverify_chk
   logic [RBUF_IDX_W-1:0] mac_out_idx;
   logic                  refuse_read;
   logic [RBUF_IDX_W-1:0] refuse_idx;
-  logic [    PORT_W-1:0] release_port;
-  logic [RBUF_IDX_W-1:0] release_idx;
 
   assign mac_out_read = mac_out_valid && mac_out.ctx.kind == OP_READ;
   assign mac_out_ok   = mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
   assign mac_out_idx  = {mac_out.ctx.src[PORT_W-1:0], mac_out.ctx.trk};
   assign refuse_read  = optable_refuse_valid && optable_refuse.kind == OP_READ;
   assign refuse_idx   = {optable_refuse.src[PORT_W-1:0], optable_refuse.trk};
-
-  always_comb begin
-    release_port = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (rverify_ingress_r_valid[port]) begin
-        release_port = PORT_W'(port);
-      end
-    end
-  end
-
-  assign release_idx = {release_port, rverify_ingress_r.trk};
 
   // verdict of the last line verified for each entry
   logic [RBUF_DEPTH-1:0] verified_q;
@@ -70,25 +59,65 @@ module smie_rverify_chk
   // disable iff samples the asynchronous reset, which is harmless in assertions
   /* verilator lint_off SYNCASYNCNET */
 
-  // release
-  a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rverify_ingress_r_valid));
-  a_release_entry_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rel_pick_entry |-> entry_ready_q[rel_pick_port][rel_pick_trk]);
-  a_release_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rel_pick_valid |-> ingress_rverify_order_ok[rel_pick_port][rel_pick_trk]
-    && ingress_rverify_room[rel_pick_port]);
+  // the fresh line goes to one port at most
+  a_one_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rel_pick_bypass));
   a_bypass_fresh_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rel_pick_bypass |-> mac_out_read && mac_out_idx == {rel_pick_port, rel_pick_trk});
-  a_pick_kind_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rel_pick_entry && rel_pick_bypass));
+    rel_pick_bypass != '0 |-> mac_out_read
+    && rel_pick_bypass[mac_out.ctx.src[PORT_W-1:0]]
+    && rel_pick_trk[mac_out.ctx.src[PORT_W-1:0]] == mac_out.ctx.trk);
   a_release_has_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) (rverify_ingress_r_valid != '0) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rverify_ingress_r_valid == $past(
       rel_pick_valid
   ));
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic [NUM_RD_TRK-1:0] first_eligible;
+    logic [NUM_RD_TRK-1:0] pick_class;
+    logic [NUM_RD_TRK-1:0] below_pick;
+    logic [RBUF_IDX_W-1:0] release_idx;
+
+    assign first_eligible = rel_entry_eligible[port] & entry_first_q[port];
+    assign pick_class = entry_first_q[port][rel_pick_trk[port]]
+        ? first_eligible
+        : rel_entry_eligible[port] & ~entry_first_q[port];
+    assign below_pick = (NUM_RD_TRK'(1) << rel_pick_trk[port]) - NUM_RD_TRK'(1);
+    assign release_idx = {PORT_W'(port), rverify_ingress_r[port].trk};
+
+    a_release_entry_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_entry[port] |-> entry_ready_q[port][rel_pick_trk[port]]);
+    a_release_order_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_valid[port] |-> ingress_rverify_order_ok[port][rel_pick_trk[port]]
+      && ingress_rverify_room[port]);
+    a_pick_kind_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(rel_pick_entry[port] && rel_pick_bypass[port]));
+    a_pick_when_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_valid[port] == (rel_entry_eligible[port] != '0 || rel_port_bypass[port]));
+
+    // first entries, then the fresh line, then entries that waited for order, lowest tracker
+    a_fresh_after_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_bypass[port] |-> first_eligible == '0);
+    a_held_after_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_entry[port] && !entry_first_q[port][rel_pick_trk[port]]
+      |-> first_eligible == '0 && !rel_port_bypass[port]);
+    a_lowest_of_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_pick_entry[port] |-> (pick_class & below_pick) == '0);
+
+    // never a clean answer without a matching tag under the current generation
+    a_okay_only_verified :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rverify_ingress_r_valid[port] && rverify_ingress_r[port].resp == RESP_OKAY
+      |-> verified_q[release_idx] && rverify_ingress_r[port].counted
+      && !rverify_ingress_r[port].poison);
+  end
 
   // an entry is filled once before its release
   a_fill_free_entry_mac :
@@ -100,12 +129,6 @@ module smie_rverify_chk
   a_fill_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     mac_out_read && refuse_read |-> mac_out_idx != refuse_idx);
-
-  // never a clean answer without a matching tag under the current generation
-  a_okay_only_verified :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rverify_ingress_r_valid != '0 && rverify_ingress_r.resp == RESP_OKAY
-    |-> verified_q[release_idx] && rverify_ingress_r.counted && !rverify_ingress_r.poison);
 
   // faults
   a_fault_kind_known :

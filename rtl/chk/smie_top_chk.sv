@@ -44,7 +44,7 @@ module smie_top_chk
   input logic                                 mac_out_valid,
   input smie_mac_out_t                        mac_out,
   input logic [NUM_PORTS-1:0]                 rverify_ingress_r_valid,
-  input smie_rsp_t                            rverify_ingress_r,
+  input smie_rsp_t [NUM_PORTS-1:0]            rverify_ingress_r,
   input logic [NUM_SLOTS-1:0][GEN_W-1:0]      keystore_slot_gen,
 
   // release completion
@@ -170,33 +170,20 @@ module smie_top_chk
   logic [RBUF_DEPTH-1:0]            verified_q;
   logic [RBUF_DEPTH-1:0][GEN_W-1:0] verified_gen_q;
   logic [RBUF_IDX_W-1:0]            verdict_index;
-  logic [RBUF_IDX_W-1:0]            release_index;
   logic                             verdict_clean;
-  logic                             release_fire;
-  logic [PORT_W-1:0]                release_port;
 
   assign verdict_index = {mac_out.ctx.src[PORT_W-1:0], mac_out.ctx.trk};
   assign verdict_clean = mac_out_valid && (mac_out.ctx.kind == OP_READ)
                       && mac_out.tag_equal && mac_out.gen_ok && !mac_out.dn_err;
-  assign release_fire  = |rverify_ingress_r_valid;
-
-  always_comb begin
-    release_port = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (rverify_ingress_r_valid[port]) begin
-        release_port = PORT_W'(port);
-      end
-    end
-  end
-
-  assign release_index = {release_port, rverify_ingress_r.trk};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verified_q <= '0;
     end else begin
-      if (release_fire) begin
-        verified_q[release_index] <= 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rverify_ingress_r_valid[port]) begin
+          verified_q[{PORT_W'(port), rverify_ingress_r[port].trk}] <= 1'b0;
+        end
       end
       if (verdict_clean) begin
         verified_q[verdict_index] <= 1'b1;
@@ -210,14 +197,18 @@ module smie_top_chk
     end
   end
 
-  a_one_release_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rverify_ingress_r_valid));
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_release
+    logic [RBUF_IDX_W-1:0] release_index;
 
-  a_clean_release_verified :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_fire && rverify_ingress_r.resp == RESP_OKAY |->
-      verified_q[release_index]
-      && verified_gen_q[release_index] == keystore_slot_gen[rverify_ingress_r.slot]);
+    assign release_index = {PORT_W'(port), rverify_ingress_r[port].trk};
+
+    a_clean_release_verified :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rverify_ingress_r_valid[port] && rverify_ingress_r[port].resp == RESP_OKAY |->
+        verified_q[release_index]
+        && verified_gen_q[release_index]
+           == keystore_slot_gen[rverify_ingress_r[port].slot]);
+  end
 
   a_read_generation_current :
   assert property (@(posedge clk) disable iff (!rst_n)

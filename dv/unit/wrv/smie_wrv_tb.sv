@@ -52,7 +52,7 @@ module smie_wrv_tb;
   logic          [  NUM_PORTS-1:0][NUM_RD_TRK-1:0] order_ok;
   logic          [  NUM_PORTS-1:0]                 room;
   logic          [  NUM_PORTS-1:0]                 r_valid;
-  smie_rsp_t                                       r;
+  smie_rsp_t     [  NUM_PORTS-1:0]                 r;
   logic                                            rv_fault_valid;
   logic          [   DOMAIN_W-1:0]                 rv_fault_domain;
   smie_fault_t                                     rv_fault_record;
@@ -278,18 +278,14 @@ module smie_wrv_tb;
         if (bmac_valid[p]) seen_bmac.push_back('{p, bmac, cycle});
         if (bref_valid[p]) seen_bref.push_back('{p, bref, cycle});
         if (r_valid[p]) begin
-          seen_r.push_back('{p, r, cycle});
-          if (!order_ok_prev[p][r.trk] || !room_prev[p]) begin
+          seen_r.push_back('{p, r[p], cycle});
+          if (!order_ok_prev[p][r[p].trk] || !room_prev[p]) begin
             test_errors++;
             $display("FAIL %s: release of port %0d tracker %0d without order or room", test_name,
-                     p, r.trk);
+                     p, r[p].trk);
           end
         end
         if (wbeat_valid[p] && wbeat_ready[p]) wbeat_grants[p]++;
-      end
-      if ($countones(r_valid) > 1) begin
-        test_errors++;
-        $display("FAIL %s: two releases in one cycle", test_name);
       end
       if (wcpl_valid) seen_cpl.push_back(wcpl_op);
       if (rv_fault_valid) seen_fault.push_back('{rv_fault_domain, rv_fault_record});
@@ -482,6 +478,8 @@ module smie_wrv_tb;
     if (selected == "all" || selected == "write_random") test_write_random();
     if (selected == "all" || selected == "read_bypass_latency") test_read_bypass_latency();
     if (selected == "all" || selected == "read_order_hold") test_read_order_hold();
+    if (selected == "all" || selected == "read_parallel_release") test_read_parallel_release();
+    if (selected == "all" || selected == "read_release_classes") test_read_release_classes();
     if (selected == "all" || selected == "read_verdicts") test_read_verdicts();
     if (selected == "all" || selected == "refused_reads") test_refused_reads();
     if (selected == "all" || selected == "read_random_release") test_read_random_release();

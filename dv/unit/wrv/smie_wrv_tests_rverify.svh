@@ -82,6 +82,87 @@ task automatic test_read_order_hold();
   end_test();
 endtask
 
+// every port releases in the same cycle, and the fresh line passes an entry that waited for order
+task automatic test_read_parallel_release();
+  smie_mac_out_t held[NUM_PORTS];
+  smie_mac_out_t fresh;
+  int unsigned first_at;
+
+  start_test("read_parallel_release");
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    held[p] = make_out(make_ctx(OP_READ, p, 2 * p + 1, new_op(), p + 1, 0), random_line(), 1'b1,
+                       1'b1, 1'b0, 1'b0);
+    order_ok[p][2*p+1] = 1'b0;
+  end
+  fresh = make_out(make_ctx(OP_READ, 1, 20, new_op(), 9, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  tick();
+  foreach (held[p]) send_out(held[p]);
+  idle(4);
+  check(seen_r.size() == 0, $sformatf("%0d releases while held", seen_r.size()));
+  for (int p = 0; p < NUM_PORTS; p++) order_ok[p][2*p+1] = 1'b1;
+  send_out(fresh);
+  idle(4);
+  check(seen_r.size() == NUM_PORTS + 1, $sformatf("%0d releases", seen_r.size()));
+  if (seen_r.size() == NUM_PORTS + 1) begin
+    first_at = seen_r[0].at;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int unsigned p;
+      p = seen_r[i].port;
+      check(seen_r[i].at == first_at, $sformatf("release %0d in the first cycle", i));
+      check(rsp_matches(seen_r[i].rsp, p == 1 ? fresh : held[p]), $sformatf(
+            "release %0d of port %0d", i, p));
+    end
+    check(seen_r[NUM_PORTS].at == first_at + 1 && seen_r[NUM_PORTS].port == 1 && rsp_matches(
+          seen_r[NUM_PORTS].rsp, held[1]), "held entry of port 1 after the fresh line");
+  end
+  end_test();
+endtask
+
+// entries that waited only for room leave first, lowest tracker first, then the fresh line, then
+// entries that waited for order
+task automatic test_read_release_classes();
+  localparam int unsigned PORT = 2;
+  smie_mac_out_t room_low;
+  smie_mac_out_t room_high;
+  smie_mac_out_t order_wait;
+  smie_mac_out_t fresh;
+  smie_mac_out_t expected[$];
+
+  start_test("read_release_classes");
+  reset_dut();
+  room_high =
+      make_out(make_ctx(OP_READ, PORT, 7, new_op(), 1, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  room_low =
+      make_out(make_ctx(OP_READ, PORT, 5, new_op(), 2, 0), random_line(), 1'b0, 1'b1, 1'b0, 1'b0);
+  order_wait =
+      make_out(make_ctx(OP_READ, PORT, 2, new_op(), 3, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  fresh =
+      make_out(make_ctx(OP_READ, PORT, 9, new_op(), 4, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  room[PORT] = 1'b0;
+  order_ok[PORT][2] = 1'b0;
+  tick();
+  send_out(room_high);
+  send_out(order_wait);
+  send_out(room_low);
+  idle(4);
+  check(seen_r.size() == 0, $sformatf("%0d releases without room", seen_r.size()));
+  room[PORT]        = 1'b1;
+  order_ok[PORT][2] = 1'b1;
+  send_out(fresh);
+  idle(8);
+  expected = '{room_low, room_high, fresh, order_wait};
+  check(seen_r.size() == expected.size(), $sformatf("%0d releases", seen_r.size()));
+  if (seen_r.size() == expected.size()) begin
+    foreach (expected[i]) begin
+      check(seen_r[i].port == PORT && rsp_matches(seen_r[i].rsp, expected[i]), $sformatf(
+            "release %0d is tracker %0d", i, seen_r[i].rsp.trk));
+      check(seen_r[i].at == seen_r[0].at + i, $sformatf("release %0d one cycle after the last", i));
+    end
+  end
+  end_test();
+endtask
+
 // mismatches answer SLVERR with poison, downstream errors SLVERR without, all with data as read
 task automatic test_read_verdicts();
   smie_mac_out_t outs[3];
