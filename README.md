@@ -145,14 +145,15 @@ targets are the requirements' figures.
 | Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.979 | `make test` (`top_throughput`) |
 | Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.980 | `make test` (`top_throughput_pool`) |
 | Downstream lines per cycle with reads alone, then full writes alone, four ports, memory latency 4 to 8, over 5,000 cycles | one verified line per cycle (test at least 0.98) | 1.000 and 1.000 | `make test` (`top_rate_one_class`) |
-| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 97.2% | `make test` (`top_rate_weights`) |
+| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 49.8%, a miss with weights 1, 1, 1, 4 (Known issues), and 97.2% with 2, 4, 4, 4 | `make test` (`top_rate_weights`) |
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.477 | `make test` (`top_maint_weight`) |
 | Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.6% | `make test` (`top_refusal_share`) |
-| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 64.0%, a miss (Known issues) | `make test` (`top_cap_return`) |
+| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 63.6%, a miss (Known issues) | `make test` (`top_cap_return`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
-| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 25.2 mean | `make test` (`top_latency`) |
-| Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 28 worst, 26.3 mean (seed 57) | `make test` (`top_latency_mixed`) |
+| Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
+| Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
+| Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 45, a miss (Known issues), and 27 with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
 | Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
 | Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
@@ -170,10 +171,9 @@ targets are the requirements' figures.
 The fairness figures come from a grant monitor bound to the arbiter, which
 counts the picks and the ready-list entries at its ports (`doc/testplan.rst`,
 Fairness). It counts a request as waiting from its append to a ready list,
-where the specification counts it from seven cycles after acceptance, which the
+where the specification counts it from ten cycles after its arrival, which the
 arbiter does not see. The bounds that `top_fairness` still takes from the port
-handshakes, 86.6% to 109.8% for port 2 with seed 54, hold the monitor's figure
-in every window.
+handshakes hold the monitor's figure in every window (seed 54).
 
 ### Synthesis
 
@@ -240,8 +240,7 @@ and 63 minutes.
 | `smie_maint` | `top_maint_cmds` (49) | PASS | 459 | 1.9 | `smie_maint_chk` |
 | `smie_init` | `top_maint_cmds` (49) | PASS | 390 | 2.0 | `smie_init_chk` |
 | `smie_scrub` | `top_maint_cmds` (49) | PASS | 386 | 3.4 | `smie_scrub_chk` |
-| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
-| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
+| `smie_faultq` | `top_random_mixed` (21) | PASS | 152 | 15.1 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
 | `smie_rverify` | `top_random_mixed` (21) | PASS | 278 | 21.7 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
 | `smie_dnport` | `top_random_mixed` (21) | PASS | 261 | 22.1 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
 | `smie_wpath` | `top_random_mixed` (21) | PASS | 354 | 20.6 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
@@ -335,12 +334,13 @@ check (Known issues).
 |---|---|---|---|---|---|---|---|---|---|
 | `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 10 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
 | `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +36.5 | 9 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
-| `smie_faultq` | 8,085 | 2 | 1,491 | 7,679 | +792.7 / +1,436.9 | +45.6 / +27.1 | 12 | 5.6 | `make pnr SYN_PNR_UNITS=smie_faultq` |
+| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
 | `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
 | `smie_rverify` | 18,415 | 8 | 4,583 | 18,256 | +329.6 / +1,196.8 | +48.3 / +8.4 | 28 | 8.6 | `make pnr SYN_PNR_UNITS=smie_rverify` |
 | `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
 | `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
+| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
@@ -421,9 +421,12 @@ coverage are not measured. `make formal` runs ten proofs, every one unbounded:
 the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
-`make mutants` kills 53 of the 56 planted faults of the table with the one test
-each row names, M26 is proved equivalent and M29 and M58 are waived (figures of
-the `.ci/run` of commit 35aee29).
+The table holds 63 planted faults. In the `.ci/run` of commit 35aee29
+`make mutants` killed 53 of the 56 rows it then held with the one test each row
+names, M26 is proved equivalent and M29 and M58 are waived. Rows M73 to M79, on
+the MAC input rule, were run alone (`scripts/mutants.py run --rows`), and
+`smie_crypto_tb` kills all seven, in 31 to 35 processor seconds each with the
+row's build.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -434,29 +437,49 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Three tests are listed.
+pass fails the run until it is removed from the list. Five tests are listed.
 
 - `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
-  slot has a read cap of 4, receives 0.640 of the share owed over the cycles in
+  slot has a read cap of 4, receives 0.636 of the share owed over the cycles in
   which it has room under its cap (seed 306), against at least 0.90. A read
   whose room has returned is granted at the earliest three cycles after the
   upstream R handshake that returns it, and then waits for its turn among the
   ports (`doc/design_review.rst`, row 36).
 - `top_cap_slots` fails and is listed. Port 1 (weight 4) reading through two
-  or eight slots at a read cap of 1 receives 0.186 and 0.298 of the share owed
+  or eight slots at a read cap of 1 receives 0.183 and 0.298 of the share owed
   over the cycles in which one of its slots has room and a waiting read (seed
   309), because a read whose room returns is granted 9.5 cycles after the R
   handshake on average (row 44).
+- `top_latency_reorder` fails and is listed. With a memory that returns due
+  lines in a random order at 90% load, reads are released up to 45 cycles after
+  their first RVALID (seed 58), against 40. A verified line waits at the read
+  verifier's release, which serves one response per cycle over the four ports
+  while the MAC gives a line in every cycle.
+- `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
+  reads alone, ports 0 to 2 receive 0.551, 0.498 and 0.498 of their shares in
+  their worst windows (seed 303). The arbiter gives the four ports 0.14, 0.14,
+  0.14 and 0.56 MAC slots per cycle, the ratio of their weights. Port 3 is held
+  by its 32 read trackers, and most of its reads are granted in the cycle in
+  which they first count as waiting (ten cycles after arrival), so it counts as
+  backlogged in 5,426 of the 20,000 cycles, and in the other cycles ports 0 to 2
+  are owed a third of a MAC slot each. Counted from seven cycles after
+  acceptance, the definition the specification held before, the lowest share
+  was 0.972.
 - `top_write_share` fails and is listed. Port 2 (weight 2) sending only full
   writes beside three ports whose reads and partial writes keep the MAC input
   busy receives 0.738 of its share in its worst window with a memory that
-  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90
-  (rows 72 and 73). It received 0.443 under the MAC input rule this tree
-  replaced.
+  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90.
+  These figures come from the grant monitor, which counts a request as waiting
+  from its append to a ready list, seven cycles before the specification's ten
+  cycles after arrival for a request merged at once, so they rest on that
+  count. Counted at the ports from
+  ten cycles after arrival, port 2 receives 0.882.
 - `top_fairness` reads its figure from a grant monitor bound to the arbiter,
   which counts a request as waiting from its append to a ready list, where the
-  specification counts it from seven cycles after acceptance. With two merge
-  lanes a request waits little at the merge, so the two counts are close.
+  specification counts it from ten cycles after its arrival, so a request
+  merged at once is counted seven cycles early. The bounds that the test takes
+  from the port handshakes, counted as the specification counts, hold the
+  monitor's figure in every window.
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
@@ -574,7 +597,7 @@ pass fails the run until it is removed from the list. Three tests are listed.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 56 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
+- Of the 63 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
   equivalent with eqy (`dv/mutants/eqy/run.sh M26`, rerun after the ingress
   tracker change) and two are waived with their reasons (M29 and M58, loops
   that run one pass past the array ends of the arbiter's last stage). Ten rows
@@ -586,8 +609,10 @@ pass fails the run until it is removed from the list. Three tests are listed.
   because the two merge lanes and the shared refusal turns removed their
   lines. Rows M63 to M72 were chosen, not drawn, on the second merge lane, the
   refusal lists and append lanes, the W register and the clear of
-  `FAULT_STATUS`, and no row has been drawn yet from the new lines of the
-  arbiter and the MAC input.
+  `FAULT_STATUS`. Rows M73 to M79 were chosen on the MAC input rule (the turn
+  register and its reset, the choice between a returned line and a write tag,
+  merge priority and the readies of the R slice and the write-tag queue). No
+  row has been drawn yet from the new lines of the arbiter.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
