@@ -81,58 +81,90 @@ module smie_rverify
 
   // release candidates of each port
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_eligible;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_refused;
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_first_eligible;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_held_eligible;
+  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_refuse_eligible;
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_class_eligible;
   logic        [NUM_PORTS-1:0]                 rel_port_has_first;
-  logic        [NUM_PORTS-1:0]                 rel_port_has_entry;
+  logic        [NUM_PORTS-1:0]                 rel_port_has_held;
+  logic        [NUM_PORTS-1:0]                 rel_port_has_refuse;
   logic        [NUM_PORTS-1:0]                 rel_port_bypass;
-  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_entry_trk;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_class_trk;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_refuse_trk;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned trk = 0; trk < NUM_RD_TRK; trk++) begin
+        rel_entry_refused[port][trk] = entry_meta_q[port][trk].no_data;
+      end
       rel_entry_eligible[port] = entry_ready_q[port] & ingress_rverify_order_ok[port]
           & {NUM_RD_TRK{ingress_rverify_room[port]}};
       rel_first_eligible[port] = rel_entry_eligible[port] & entry_first_q[port];
+      rel_held_eligible[port] = rel_entry_eligible[port] & ~entry_first_q[port]
+          & ~rel_entry_refused[port];
+      rel_refuse_eligible[port] = rel_entry_eligible[port] & rel_entry_refused[port];
       rel_port_has_first[port] = |rel_first_eligible[port];
-      rel_port_has_entry[port] = |rel_entry_eligible[port];
+      rel_port_has_held[port] = |rel_held_eligible[port];
       rel_class_eligible[port] = rel_port_has_first[port]
           ? rel_first_eligible[port]
-          : rel_entry_eligible[port];
+          : rel_held_eligible[port];
       rel_port_bypass[port] = mac_out_read_s0 && mac_out_port_s0 == PORT_W'(port)
           && ingress_rverify_order_ok[port][mac_out_trk_s0] && ingress_rverify_room[port];
     end
   end
 
-  // lowest eligible tracker of the leading class
+  // lowest eligible tracker of the leading verified class
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rel_port_entry_trk[port] = '0;
+      rel_port_class_trk[port] = '0;
       for (int trk = NUM_RD_TRK - 1; trk >= 0; trk--) begin
         if (rel_class_eligible[port][trk]) begin
-          rel_port_entry_trk[port] = RD_TRK_W'(trk);
+          rel_port_class_trk[port] = RD_TRK_W'(trk);
         end
       end
     end
   end
 
   // Lines that were first in ID order when verified go ahead of the fresh line, which goes ahead
-  // of lines that waited for a predecessor and of refusals. The first kind waited only for room.
+  // of lines that waited for a predecessor. Refusals come last and take turns by tracker, because a
+  // refused tracker can come back 14 cycles after its release and would hold back higher trackers.
   logic        [NUM_PORTS-1:0]               rel_pick_valid;
   logic        [NUM_PORTS-1:0]               rel_pick_entry;
   logic        [NUM_PORTS-1:0]               rel_pick_bypass;
+  logic        [NUM_PORTS-1:0]               rel_pick_refuse;
   logic        [NUM_PORTS-1:0][RD_TRK_W-1:0] rel_pick_trk;
+  logic        [NUM_PORTS-1:0][RD_TRK_W-1:0] rel_pick_entry_trk;
   entry_meta_t [NUM_PORTS-1:0]               rel_pick_meta;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_refuse_turn
+    smie_ingress_rr #(
+        .NUM(NUM_RD_TRK)
+    ) u_refuse_rr (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (rel_refuse_eligible[port]),
+        .advance    (rel_pick_refuse[port]),
+        .grant_valid(rel_port_has_refuse[port]),
+        .grant_idx  (rel_port_refuse_trk[port])
+    );
+  end
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rel_pick_entry[port] = rel_port_has_first[port]
-          || (rel_port_has_entry[port] && !rel_port_bypass[port]);
+      rel_pick_entry[port] = rel_port_has_first[port] || (!rel_port_bypass[port]
+          && (rel_port_has_held[port] || rel_port_has_refuse[port]));
       rel_pick_bypass[port] = rel_port_bypass[port] && !rel_port_has_first[port];
+      rel_pick_refuse[port] = !rel_port_has_first[port] && !rel_port_bypass[port]
+          && !rel_port_has_held[port] && rel_port_has_refuse[port];
       rel_pick_valid[port] = rel_pick_entry[port] || rel_pick_bypass[port];
-      rel_pick_trk[port] = rel_pick_entry[port] ? rel_port_entry_trk[port] : mac_out_trk_s0;
+      rel_pick_entry_trk[port] = rel_pick_refuse[port]
+          ? rel_port_refuse_trk[port]
+          : rel_port_class_trk[port];
+      rel_pick_trk[port] = rel_pick_entry[port] ? rel_pick_entry_trk[port] : mac_out_trk_s0;
       rel_pick_meta[port] = rel_pick_bypass[port]
           ? mac_out_meta_s0
-          : entry_meta_q[port][rel_port_entry_trk[port]];
+          : entry_meta_q[port][rel_pick_entry_trk[port]];
     end
   end
 

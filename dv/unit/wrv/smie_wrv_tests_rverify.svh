@@ -237,6 +237,131 @@ task automatic test_refused_reads();
   end_test();
 endtask
 
+// Refusals on low trackers arrive one per cycle and reuse a tracker as soon as it is released,
+// while a verified line on tracker 31 waits for its predecessor and a refusal sits on tracker 30.
+// A backlog built while room is low keeps a low refusal eligible in every cycle of the flood.
+task automatic test_read_refusal_flood();
+  localparam int unsigned PORT = 1;
+  localparam int unsigned HELD_TRK = 31;
+  localparam int unsigned HIGH_TRK = 30;
+  localparam int unsigned FLOOD_TRKS = 20;
+  localparam int unsigned BACKLOG = 12;
+  localparam int unsigned CYCLES = 400;
+  localparam int unsigned OPEN_AT = 40;
+  // picked within 31 and 124 cycles of becoming eligible, one more to the release register and
+  // one for the sampling of this loop
+  localparam int unsigned HELD_WAIT = 33;
+  localparam int unsigned REFUSAL_WAIT = 126;
+  smie_mac_out_t held;
+  smie_ctx_t     high;
+  bit            busy       [NUM_RD_TRK];
+  int unsigned   sent_at    [NUM_RD_TRK];
+  int unsigned   open_cycle;
+  int unsigned   held_at;
+  int unsigned   high_at;
+  int unsigned   high_sent;
+  int unsigned   flood_sent;
+  int unsigned   refusals;
+  int unsigned   worst_wait;
+  int unsigned   checked;
+  int unsigned   next_trk;
+
+  start_test("read_refusal_flood");
+  reset_dut();
+  held = make_out(make_ctx(OP_READ, PORT, HELD_TRK, new_op(), 12, 0), random_line(), 1'b1, 1'b1,
+                  1'b0, 1'b0);
+  for (int t = 0; t < NUM_RD_TRK; t++) busy[t] = 1'b0;
+  open_cycle = 0;
+  held_at    = 0;
+  high_at    = 0;
+  flood_sent = BACKLOG;
+  refusals   = 0;
+  worst_wait = 0;
+  checked    = 0;
+  next_trk   = 0;
+
+  // held line and backlog without room
+  order_ok[PORT][HELD_TRK] = 1'b0;
+  room[PORT] = 1'b0;
+  tick();
+  send_out(held);
+  for (int t = 0; t < BACKLOG; t++) begin
+    sent_at[t] = cycle;
+    busy[t]    = 1'b1;
+    send_refuse(make_ctx(OP_READ, PORT, t, new_op(), 13, 0));
+  end
+  high           = make_ctx(OP_READ, PORT, HIGH_TRK, new_op(), 14, 0);
+  high_sent      = cycle;
+  busy[HIGH_TRK] = 1'b1;
+  send_refuse(high);
+  next_trk   = BACKLOG;
+  room[PORT] = 1'b1;
+
+  // flood
+  for (int c = 0; c < CYCLES + TIMEOUT; c++) begin
+    bit flooding;
+    flooding = (c < CYCLES);
+    if (!flooding && refusals == flood_sent && held_at != 0 && high_at != 0) break;
+    if (c == OPEN_AT) begin
+      order_ok[PORT][HELD_TRK] = 1'b1;
+      open_cycle = cycle;
+    end
+
+    while (checked < seen_r.size()) begin
+      int unsigned trk;
+      trk = seen_r[checked].rsp.trk;
+      check(seen_r[checked].port == PORT, $sformatf("release on port %0d", seen_r[checked].port));
+      if (trk == HELD_TRK) begin
+        held_at = seen_r[checked].at;
+        check(rsp_matches(seen_r[checked].rsp, held), "held line");
+      end else begin
+        check(
+            seen_r[checked].rsp.resp == RESP_SLVERR && seen_r[checked].rsp.data == '0
+                && !seen_r[checked].rsp.counted && !seen_r[checked].rsp.poison,
+            $sformatf("refusal on tracker %0d", trk));
+        if (trk == HIGH_TRK) begin
+          high_at = seen_r[checked].at;
+        end else begin
+          if (seen_r[checked].at - sent_at[trk] > worst_wait) begin
+            worst_wait = seen_r[checked].at - sent_at[trk];
+          end
+          refusals++;
+        end
+        busy[trk] = 1'b0;
+      end
+      checked++;
+    end
+
+    refuse_valid = 1'b0;
+    if (flooding) begin
+      for (int k = 0; k < FLOOD_TRKS; k++) begin
+        int unsigned trk;
+        trk = (next_trk + k) % FLOOD_TRKS;
+        if (!busy[trk] && !refuse_valid) begin
+          refuse_valid = 1'b1;
+          refuse       = make_ctx(OP_READ, PORT, trk, new_op(), 13, 0);
+          busy[trk]    = 1'b1;
+          sent_at[trk] = cycle;
+          next_trk     = (trk + 1) % FLOOD_TRKS;
+          flood_sent++;
+        end
+      end
+    end
+    tick();
+  end
+  refuse_valid = 1'b0;
+  idle(2);
+
+  check(held_at != 0 && held_at - open_cycle <= HELD_WAIT, $sformatf(
+        "held line released %0d cycles after its order", held_at - open_cycle));
+  check(high_at != 0 && high_at - high_sent <= REFUSAL_WAIT, $sformatf(
+        "refusal on tracker %0d released %0d cycles after it", HIGH_TRK, high_at - high_sent));
+  check(worst_wait <= REFUSAL_WAIT, $sformatf("flood refusal waited %0d cycles", worst_wait));
+  check(refusals == flood_sent && flood_sent > CYCLES, $sformatf(
+        "%0d of %0d flood refusals released", refusals, flood_sent));
+  end_test();
+endtask
+
 // random lines, refusals, order bits and room against a model of the outstanding reads
 task automatic test_read_random_release();
   localparam int unsigned CYCLES = 3000;
