@@ -57,7 +57,8 @@ Units
        downstream write queue, B for writes
    * - Read verifier
      - ``smie_rverify``
-     - Read response buffer, release pick with bypass, poison, fault filing
+     - Response buffer and release pick of each port, shared bypass register,
+       poison, fault filing
    * - Downstream port
      - ``smie_dnport``
      - AXI4 master. AR queue, read and write limits, R slice, AW and W issue, B
@@ -657,9 +658,13 @@ last stage.
 Read latency
 ~~~~~~~~~~~~
 
-The added latency of a read is counted from the first cycle in which the memory
-offers the line (``m_axi_rvalid`` high with its ID) to the first cycle in which
-the response is valid on the upstream R channel. The registers on that path are listed below.
+The added latency of a read is counted to the first cycle in which its response
+is valid on the upstream R channel, from the later of two cycles: the first
+cycle in which the memory offers the line (``m_axi_rvalid`` high with its ID),
+and the cycle after the upstream R handshake of the previous read of its port
+and ID (for a burst, of its last beat). Responses of one port and ID leave in AR
+order, and the second cycle leaves that wait out. The registers on the path are
+listed below.
 
 =====  ========================================  ==========================
 Count  Register                                  Unit
@@ -673,10 +678,6 @@ Count  Register                                  Unit
 24     R output buffer                           ``smie_ingress``
 =====  ========================================  ==========================
 
-Responses of one port and ID leave in AR order, so a line that the memory
-returns before an earlier same-ID line of its port can wait for that line's
-release, and that wait is not counted.
-
 An unloaded read finds RREADY high and is released 24 cycles after its first
 RVALID, within the budget of 26. The release pick of its port looks at the
 fresh MAC output in the cycle it appears and sends it straight to the release
@@ -685,9 +686,11 @@ response buffer adds no cycle. Under load a returned line can wait in the R
 slice while a partial-write merge or a write tag takes the MAC input. Merges
 come only from verified partial writes, and while returned lines wait the write
 tags take at most every other input cycle. Once verified, a line that is first
-in ID order is not held by the release of other ports or by lines that waited
-for their predecessors (see `Read verifier`_). The budget at 90% load is 40
-cycles, and the latency run measures it.
+in ID order is not held by the release of other ports, by lines that waited for
+their predecessors or by refusals (see `Read verifier`_). The budget at 90% load
+is 40 cycles, and the latency run measures it. Both budgets apply while the
+master of the port keeps RREADY high and no burst answer of the port is active,
+because no other response of the port may come between the beats of a burst.
 
 Write path
 ~~~~~~~~~~
@@ -720,58 +723,90 @@ Read verifier
 
 The OP_READ line at the MAC output in the current cycle (the fresh line) is
 released at once or written to the response entry of its port and read tracker.
-A refused read marks its entry ready with SLVERR and zero data. The response is
-OKAY with poison 0 when the tag is equal, the generation current and there was
-no downstream error, and SLVERR otherwise, with poison set when the tag or the
-generation failed. Faults of all MAC output kinds are filed from here (READ,
-PWRITE, SCRUB, DN_READ), and the downstream port files DN_WRITE.
+Its response is OKAY with poison 0 when the tag is equal, the generation current
+and there was no downstream error, and SLVERR otherwise, with poison set when
+the tag or the generation failed. A refused read from g1 writes only the flags
+and the slot of its entry (ready, refused, SLVERR, poison 0, not counted) and no
+word of the buffer, so the fresh line is the only writer of each port's buffer.
+Faults of all MAC output kinds are filed from here (READ, PWRITE, SCRUB,
+DN_READ), and the downstream port files DN_WRITE.
 
 Each port has its own response buffer of 32 lines indexed by read tracker, its
 own release pick and its own release register, so the four ports release
-independently. Up to four buffered responses and the fresh line can leave in
-one cycle. An entry is eligible when it is ready, its tracker is first in ID
-order (``ingress_rverify_order_ok``) and the R output buffer of its port can
-take two more responses (``ingress_rverify_room``). The fresh line is eligible
-at its port under the same two conditions. Every entry carries a first mark,
-which is set when the entry is written by a line whose tracker was first in ID
-order in that cycle. A refused read is written without the mark. In every cycle
-each port picks the highest-ranked eligible candidate below.
+independently. Up to four responses leave in one cycle, one per port, and one of
+them can be the fresh line. An entry is eligible when it is ready, its tracker
+is first in ID order (``ingress_rverify_order_ok``) and its port has room
+(``ingress_rverify_room``). The fresh line is eligible at its port under the
+same two conditions. The R output buffer of each ingress holds four beats, and
+room is high while its registered count is at most two and no burst answer of
+the port is active. The two free places take the response in the release
+register and the one picked in the current cycle, because the ingress pushes the
+release register into the buffer without a ready. A burst answer becomes active
+in the cycle after the ingress takes it, which it does only once the burst is
+first in its ID order, and ends with the cycle in which its last beat enters the
+buffer. A burst that waits for an earlier read of its ID therefore does not hold
+that read back.
+
+Every entry carries a first mark, which is set when a verified line is written
+to it while its tracker is first in ID order. Such a line lost the pick for want
+of room, or to entries with the first mark that a cycle without room left
+behind. A refused read is written without the mark. In every cycle each port
+picks the highest-ranked eligible candidate below.
 
 ====  ===================================================================
 Rank  Candidate
 ====  ===================================================================
-1     Entry with the first mark, lowest tracker first
+1     Verified entry with the first mark, lowest tracker first
 2     Fresh line
-3     Entry without the first mark, lowest tracker first
+3     Verified entry without the first mark, lowest tracker first
+4     Refused entry, the first at or after the tracker that follows the
+      last refusal picked at the port
 ====  ===================================================================
 
 A fresh line that is not picked is written to its entry in the same cycle. A
-picked entry is cleared and read from the buffer of its port. The pick of
-cycle t is in the release register of the port in cycle t + 1
-(``rverify_ingress_r_valid[p]`` and ``rverify_ingress_r[p]``), where the
-buffer read data stand in for the data field. One bypass data register serves
-all ports, because at most one port picks the fresh line in a cycle.
+picked entry is cleared, and a picked verified entry is read from the buffer of
+its port. The pick of cycle t is in the release register of the port in cycle
+t + 1 (``rverify_ingress_r_valid[p]`` and ``rverify_ingress_r[p]``). Its data
+comes from the bypass data register for a fresh line and from the buffer read
+data for a verified entry, and it is zero for a refusal. One bypass data
+register serves all ports, because at most one port picks the fresh line in a
+cycle.
 
 The ranks follow from the way the read latency is counted (see `Read latency`_).
-A line that was first in ID order when verified has been counted since its first
-RVALID, and it can be left in the buffer only by a cycle without room. A line
-that waited for a same-ID predecessor is counted from that predecessor's
-release. While the master takes every R beat of a port (RREADY high and no burst
-answer in progress), the R output buffer of the port holds at most one response
-and room never falls. The port then holds no entry with the first mark, and a
-line that is first in ID order leaves the read verifier in the cycle after it
-leaves the MAC. An entry without the first mark is eligible two cycles after the
-pick of its predecessor, in the cycle in which the predecessor is valid on the R
-channel, and then waits only for other responses of its port, one per cycle
-while the port has room. A tracker released here can come back only after its
+A verified line that is first in ID order at the MAC output is already counted,
+so every cycle it waits here adds to its figure. While the master takes every R
+beat of a port and no burst answer of the port is active, the R output buffer
+holds at most one beat and room stays high. Entries with the first mark then
+drain at one per cycle ahead of the fresh line, and after that a line that is
+first in ID order leaves the read verifier in the cycle after it leaves the MAC.
+A verified line that waited for a same-ID predecessor is counted from the
+release of that predecessor. It is eligible two cycles after the pick of its
+predecessor, in the cycle in which the predecessor is valid on the R channel,
+and then waits only for verified responses of its port, one per cycle while the
+port has room. A verified tracker released here can come back only after its
 next read has passed the request path, the memory and the MAC, which takes more
-than 31 cycles, so at most 31 responses go ahead of the entry and it is valid on
-the R channel at most 33 cycles after its predecessor.
+than 45 cycles, so at most 31 responses go ahead of the entry. It is picked at
+most 31 cycles after it becomes eligible and is valid on the R channel at most
+33 cycles after its predecessor.
 
-Within a rank the lowest tracker goes first. Ordering by age instead would need
-a 32 x 32 age matrix in every port and would tighten neither bound, because
-rank 1 stays empty while the port has room and the bound of rank 3 comes from
-the number of trackers.
+A refused read passes neither the memory nor the MAC, and its tracker can come
+back 14 cycles after its release. Refusals therefore go last, so that they
+never hold back a verified line, and take turns by tracker, so that they cannot
+hold back each other. A refusal carries no latency requirement, and only its
+same-ID successors wait for it, which are counted from its release. It is
+passed by at most 31 other refusals, and a port picks at most 31 verified lines
+in any 46 cycles, so while its port has room a refusal is picked at most 124
+cycles after it becomes eligible.
+
+Within ranks 1 and 3 the lowest tracker goes first. Ordering them by age would
+need a 32 x 32 age matrix in every port and would tighten neither bound,
+because rank 1 stays empty while the port has room and the bound of rank 3
+comes from the number of trackers.
+
+Reset clears the ready flags, first marks and entry flags, the release
+registers, the refusal turn of each port and the fault output. The response buffers and the
+bypass data register are not reset, because they are read only for a ready
+entry or a valid release.
 
 Downstream port
 ~~~~~~~~~~~~~~~
@@ -817,7 +852,8 @@ Counting a read down at its R handshake, and not at its MAC output, keeps a line
 verified under the old key from being released after a key load. The drain
 cannot wait forever on it, because a read's R handshake waits only for older
 same-ID reads of its port, which were granted before it (ID link) and need no
-further grant.
+further grant, for the release pick of its port, which is bounded (see
+`Read verifier`_), and for the master.
 
 ======================  ========================================================
 Command                 Sequence
@@ -1331,10 +1367,10 @@ the wrapper holds the last word read.
 
 No unit relies on the answer. The two queues built on ``smie_ram_1r1w`` in the
 write path read only entries counted in an earlier cycle, and the tweak RAM,
-write buffer, read buffer, write context and fault queues read an entry only in
-a cycle after the one that wrote it. The behavioural model returns the old
-word. The bound checker ``smie_ram_1r1w_chk`` asserts on every instance that
-no cycle out of reset reads the address it writes, and no top-level test of
+write buffer, four read response buffers, write context and fault queues read an
+entry only in a cycle after the one that wrote it. The behavioural model returns
+the old word. The bound checker ``smie_ram_1r1w_chk`` asserts on every instance
+that no cycle out of reset reads the address it writes, and no top-level test of
 either build has tripped it.
 
 Synthesis
@@ -1460,7 +1496,8 @@ The argument orders live operations by merge order.
    * - Granted operation
      - Downstream responses and the MAC, which does not stall
    * - Upstream response
-     - Older same-ID responses of the port, and the master's READY
+     - Older same-ID responses of the port, the release pick of the port, which
+       is bounded (see `Read verifier`_), and the master's READY
    * - Key load or release drain
      - Granted operations of the slot passing their last key use
    * - Release completion
@@ -1472,22 +1509,25 @@ The link waits point only to older entries, and a ready list holds only entries
 without links. The resources of a normal pick are held only by granted
 operations, and a granted operation needs no further grant to finish. The MAC
 input serves merges first, and returned lines and write tags offered together
-take turns. Merges come one for each verified partial write, and a returned
-line or write tag at its head enters within two input cycles without a merge or
-a key-write block, so none of them waits without bound. A granted read's response waits only for older same-ID reads of its port,
-which the ID link has granted before it, so the same-ID rule serves progress as
-well as latency. A hold blocks only ungranted operations of its slot and ends
-when the granted ones have passed their last key use. A release turns each
-ungranted operation of its slot into a refusal. Upstream operations merged after
-it carry the refused mark and are not counted, so a master that keeps naming the
-slot cannot stall it. The maintenance operations of the slot are counted until
-they complete, but no client issues one for a closing slot. The initializer
-stops its job, the scrubber drops the region, the search ends the job, and the
-register block rejects CORRECT and INIT_RANGE on a slot that is not usable.
-Their number therefore only falls. Each of them is taken by the source within
-three turns, merges once an entry is free, and then waits only for its same-line
-predecessors and its refusal pick, none of which waits on the release. Same-line
-requests of other slots can lengthen the release in this way.
+take turns. Merges come one for each verified partial write, and a returned line
+or write tag at its head enters within two input cycles without a merge or a
+key-write block, so none of them waits without bound. A granted read's response
+waits for older same-ID reads of its port, which the ID link has granted before
+it, so the same-ID rule serves progress as well as latency. The release pick of
+the port serves refusals after every verified line and in turn by tracker, so a
+flood of refusals does not delay a verified response, and every refusal is
+released in bounded time. A hold blocks only ungranted operations of its slot
+and ends when the granted ones have passed their last key use. A release turns
+each ungranted operation of its slot into a refusal. Upstream operations merged
+after it carry the refused mark and are not counted, so a master that keeps
+naming the slot cannot stall it. The maintenance operations of the slot are
+counted until they complete, but no client issues one for a closing slot. The
+initializer stops its job, the scrubber drops the region, the search ends the
+job, and the register block rejects CORRECT and INIT_RANGE on a slot that is not
+usable. Their number therefore only falls. Each of them is taken by the source
+within three turns, merges once an entry is free, and then waits only for its
+same-line predecessors and its refusal pick, none of which waits on the release.
+Same-line requests of other slots can lengthen the release in this way.
 
 Refusals and normal picks share one deficit round robin in a2, in which each
 refusal is charged one slot to its source. A requester with an eligible

@@ -26,7 +26,8 @@ were not taken, and the rule of rows 64 to 67 was built. Rows 68 to 71 come
 from the review of serving returned lines and write tags in grant order, which
 was not taken. The turn rule that row 68 proposes replaced the rule of row 64, and rows 72 to
 76 come from the review of the turn rule on the design text, which ended after
-its RTL was written.
+its RTL was written. Rows 77 to 84 come from the review of the per-port release
+of the read verifier, made on the design text before its RTL was finalized.
 The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -722,3 +723,74 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - The latency is counted as ``doc/design.rst`` states it. Listed in the
        README's known issues
      - Documentation only
+   * - 77
+     - A refused tracker comes back to the read verifier 14 cycles after its
+       release. With refusals in the rank of lines held for their predecessor,
+       lowest tracker first, refusals on low trackers of one port arriving in
+       every cycle hold back a verified line on tracker 31 and a refusal on
+       tracker 30 for as long as they arrive, so a master that keeps naming a
+       released slot stalls its release
+     - Major
+     - Refusals take a fourth rank below every verified line and are served in
+       turn from the tracker after the last refusal picked. While its port has
+       room, a verified entry is picked within 31 cycles and a refusal within
+       124 cycles of becoming eligible
+     - ``read_refusal_flood`` in ``make test-wrv``, ``a_eligible_wait_bound``.
+       No top-level test yet
+   * - 78
+     - The text named ``ingress_rverify_room`` without the depth of the R output
+       buffer or what room counts, so that neither one response per cycle with
+       RREADY high nor freedom from deadlock behind a burst answer could be
+       checked
+     - Minor
+     - The text gives the four-beat buffer, room as a registered count of at
+       most two with no burst answer active, the push of the release register
+       without a ready, and that a burst lowers room only once it is first in
+       its ID order
+     - ``top_burst``, ``top_axi_backpressure``
+   * - 79
+     - The text did not say where a refusal's zero data comes from. Taken
+       literally, a refusal and a buffered fresh line of one port need two
+       writes to a 1R1W buffer in one cycle, or a refusal releases the stale
+       line of its tracker
+     - Minor
+     - A refusal writes only the flags and slot of its entry, and its release
+       carries zero data
+     - ``read_random_release`` and ``refused_reads`` in ``make test-wrv``
+   * - 80
+     - A burst answer of up to 256 beats admits no other response of its port,
+       and the 40-cycle budget did not say how lines behind it are counted
+     - Minor
+     - The budgets apply while the master keeps RREADY high and no burst answer
+       of the port is active, and a line behind a same-ID burst is counted from
+       the handshake of the burst's last beat
+     - Documentation only
+   * - 81
+     - "Counted from the predecessor's release" left open which cycle of the
+       predecessor starts the count
+     - Documentation
+     - The count rule is stated once, above the latency table: the later of
+       the first RVALID and the cycle after the upstream R handshake of the
+       previous read of the port and ID
+     - ``top_latency_reorder``
+   * - 82
+     - "Up to four buffered responses and the fresh line" read as five
+       responses in one cycle
+     - Documentation
+     - At most four, one per port, one of which can be the fresh line
+     - ``read_parallel_release`` in ``make test-wrv``
+   * - 83
+     - The Progress table, the key-store drain paragraph, the Units row, the
+       RAMs paragraph and the rank-1 wording did not describe the per-port
+       release
+     - Documentation
+     - Rewritten. The ``RREADY``-low row of ``doc/interface.rst`` holds again
+       with row 77 and is unchanged
+     - Documentation only
+   * - 84
+     - The text did not say which verifier state reset clears
+     - Documentation
+     - Reset clears the ready flags, first marks, entry flags, release
+       registers, refusal turns and fault output. The buffers and the bypass
+       data register are read only under a ready flag or a valid release
+     - ``top_soak_reset``

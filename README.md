@@ -153,7 +153,7 @@ targets are the requirements' figures.
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
 | Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
-| Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 45, a miss (Known issues), and 27 with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
+| Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 27 in each run, also with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
 | Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
 | Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
@@ -437,7 +437,7 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Five tests are listed.
+pass fails the run until it is removed from the list. Four tests are listed.
 
 - `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
   slot has a read cap of 4, receives 0.636 of the share owed over the cycles in
@@ -450,11 +450,6 @@ pass fails the run until it is removed from the list. Five tests are listed.
   over the cycles in which one of its slots has room and a waiting read (seed
   309), because a read whose room returns is granted 9.5 cycles after the R
   handshake on average (row 44).
-- `top_latency_reorder` fails and is listed. With a memory that returns due
-  lines in a random order at 90% load, reads are released up to 45 cycles after
-  their first RVALID (seed 58), against 40. A verified line waits at the read
-  verifier's release, which serves one response per cycle over the four ports
-  while the MAC gives a line in every cycle.
 - `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
   reads alone, ports 0 to 2 receive 0.551, 0.498 and 0.498 of their shares in
   their worst windows (seed 303). The arbiter gives the four ports 0.14, 0.14,
