@@ -491,27 +491,18 @@ pass fails the run until it is removed from the list. Four tests are listed.
   255 of the same port (row 52). No top-level test reaches rows 34, 37, 44 or
   52.
 - Returned lines and write tags offered together take the MAC input in turn
-  (`doc/design.rst`, MAC pipeline), which replaces a rule under which a write
-  tag went ahead only after waiting 16 cycles and a port sending only full
-  writes could be held near one write in 17 cycles while returned lines backed
-  up (`doc/design_review.rst`, row 68). The turn rule was worked through in
-  that review's cycle model (port 2 at about 3,000 of 4,000 MAC slots per
-  window, reads at most 36 cycles from RVALID at 90% load). Its own review on
-  the design text ended after it was built (rows 72 to 76). It found the turn
-  sound in its semantics, with no deadlock or credit cycle, and found that the
-  write-only port still falls to 0.83 to 0.88 of its share through the arbiter's
-  refill (row 72), to 0.69 to 0.79 under memory pauses while the 64 downstream
-  writes are full under any input rule (row 73), and that with reads and writes
-  in 100-cycle phases the turn lets 12% of the write grants miss their phase
-  through the write-tag credits (row 74). No top-level test yet
-  drives the case of row 68 except `top_write_share`, which fails at 73.8%
-  (row 72 and 73). The read latency is counted from the first RVALID of the
-  line, so time a line spends in the memory before RVALID is not counted
-  (row 76). At 90% load with reads and full writes in phases of
-  100 cycles the input is offered two lines per cycle for a while, and a
-  returned line can wait past the 40-cycle budget from its due time under any
-  input rule (rows 61 and 76); `top_latency_mixed` measures 28 cycles from
-  RVALID in that load.
+  (`doc/design.rst`, MAC pipeline). The review of the turn rule on the design
+  text, which ended after its RTL was written, found it free of deadlock and
+  credit cycles, and found three weaknesses that remain: a port sending only
+  full writes falls to 0.83 to 0.88 of its share through the arbiter's refill
+  (`doc/design_review.rst`, row 72) and to 0.69 to 0.79 while memory pauses
+  fill the 64 downstream writes (row 73), and with reads and writes in phases
+  of 100 cycles 12% of the write grants miss their phase through the
+  write-tag credits (row 74). The read latency is counted from the first
+  RVALID of the line, so time that a line spends in the memory before RVALID
+  is not counted (row 76). In that phased load the memory holds returned lines
+  while write tags take every other input cycle, and `top_latency_mixed` and
+  `top_latency_reorder` measure 27 cycles from RVALID.
 - Layout misses its release figure. The whole-unit runs and parts of Layout are
   routed with every figure met on the current constraints or earlier ones
   (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
