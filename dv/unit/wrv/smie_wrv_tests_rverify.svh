@@ -82,6 +82,87 @@ task automatic test_read_order_hold();
   end_test();
 endtask
 
+// every port releases in the same cycle, and the fresh line passes an entry that waited for order
+task automatic test_read_parallel_release();
+  smie_mac_out_t held[NUM_PORTS];
+  smie_mac_out_t fresh;
+  int unsigned first_at;
+
+  start_test("read_parallel_release");
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    held[p] = make_out(make_ctx(OP_READ, p, 2 * p + 1, new_op(), p + 1, 0), random_line(), 1'b1,
+                       1'b1, 1'b0, 1'b0);
+    order_ok[p][2*p+1] = 1'b0;
+  end
+  fresh = make_out(make_ctx(OP_READ, 1, 20, new_op(), 9, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  tick();
+  foreach (held[p]) send_out(held[p]);
+  idle(4);
+  check(seen_r.size() == 0, $sformatf("%0d releases while held", seen_r.size()));
+  for (int p = 0; p < NUM_PORTS; p++) order_ok[p][2*p+1] = 1'b1;
+  send_out(fresh);
+  idle(4);
+  check(seen_r.size() == NUM_PORTS + 1, $sformatf("%0d releases", seen_r.size()));
+  if (seen_r.size() == NUM_PORTS + 1) begin
+    first_at = seen_r[0].at;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int unsigned p;
+      p = seen_r[i].port;
+      check(seen_r[i].at == first_at, $sformatf("release %0d in the first cycle", i));
+      check(rsp_matches(seen_r[i].rsp, p == 1 ? fresh : held[p]), $sformatf(
+            "release %0d of port %0d", i, p));
+    end
+    check(seen_r[NUM_PORTS].at == first_at + 1 && seen_r[NUM_PORTS].port == 1 && rsp_matches(
+          seen_r[NUM_PORTS].rsp, held[1]), "held entry of port 1 after the fresh line");
+  end
+  end_test();
+endtask
+
+// entries that waited only for room leave first, lowest tracker first, then the fresh line, then
+// entries that waited for order
+task automatic test_read_release_classes();
+  localparam int unsigned PORT = 2;
+  smie_mac_out_t room_low;
+  smie_mac_out_t room_high;
+  smie_mac_out_t order_wait;
+  smie_mac_out_t fresh;
+  smie_mac_out_t expected[$];
+
+  start_test("read_release_classes");
+  reset_dut();
+  room_high =
+      make_out(make_ctx(OP_READ, PORT, 7, new_op(), 1, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  room_low =
+      make_out(make_ctx(OP_READ, PORT, 5, new_op(), 2, 0), random_line(), 1'b0, 1'b1, 1'b0, 1'b0);
+  order_wait =
+      make_out(make_ctx(OP_READ, PORT, 2, new_op(), 3, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  fresh =
+      make_out(make_ctx(OP_READ, PORT, 9, new_op(), 4, 0), random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+  room[PORT] = 1'b0;
+  order_ok[PORT][2] = 1'b0;
+  tick();
+  send_out(room_high);
+  send_out(order_wait);
+  send_out(room_low);
+  idle(4);
+  check(seen_r.size() == 0, $sformatf("%0d releases without room", seen_r.size()));
+  room[PORT]        = 1'b1;
+  order_ok[PORT][2] = 1'b1;
+  send_out(fresh);
+  idle(8);
+  expected = '{room_low, room_high, fresh, order_wait};
+  check(seen_r.size() == expected.size(), $sformatf("%0d releases", seen_r.size()));
+  if (seen_r.size() == expected.size()) begin
+    foreach (expected[i]) begin
+      check(seen_r[i].port == PORT && rsp_matches(seen_r[i].rsp, expected[i]), $sformatf(
+            "release %0d is tracker %0d", i, seen_r[i].rsp.trk));
+      check(seen_r[i].at == seen_r[0].at + i, $sformatf("release %0d one cycle after the last", i));
+    end
+  end
+  end_test();
+endtask
+
 // mismatches answer SLVERR with poison, downstream errors SLVERR without, all with data as read
 task automatic test_read_verdicts();
   smie_mac_out_t outs[3];
@@ -153,6 +234,131 @@ task automatic test_refused_reads();
         "refused read response");
   end
   check(seen_fault.size() == 0, "no fault for a refusal");
+  end_test();
+endtask
+
+// Refusals on low trackers arrive one per cycle and reuse a tracker as soon as it is released,
+// while a verified line on tracker 31 waits for its predecessor and a refusal sits on tracker 30.
+// A backlog built while room is low keeps a low refusal eligible in every cycle of the flood.
+task automatic test_read_refusal_flood();
+  localparam int unsigned PORT = 1;
+  localparam int unsigned HELD_TRK = 31;
+  localparam int unsigned HIGH_TRK = 30;
+  localparam int unsigned FLOOD_TRKS = 20;
+  localparam int unsigned BACKLOG = 12;
+  localparam int unsigned CYCLES = 400;
+  localparam int unsigned OPEN_AT = 40;
+  // picked within 31 and 124 cycles of becoming eligible, one more to the release register and
+  // one for the sampling of this loop
+  localparam int unsigned HELD_WAIT = 33;
+  localparam int unsigned REFUSAL_WAIT = 126;
+  smie_mac_out_t held;
+  smie_ctx_t     high;
+  bit            busy       [NUM_RD_TRK];
+  int unsigned   sent_at    [NUM_RD_TRK];
+  int unsigned   open_cycle;
+  int unsigned   held_at;
+  int unsigned   high_at;
+  int unsigned   high_sent;
+  int unsigned   flood_sent;
+  int unsigned   refusals;
+  int unsigned   worst_wait;
+  int unsigned   checked;
+  int unsigned   next_trk;
+
+  start_test("read_refusal_flood");
+  reset_dut();
+  held = make_out(make_ctx(OP_READ, PORT, HELD_TRK, new_op(), 12, 0), random_line(), 1'b1, 1'b1,
+                  1'b0, 1'b0);
+  for (int t = 0; t < NUM_RD_TRK; t++) busy[t] = 1'b0;
+  open_cycle = 0;
+  held_at    = 0;
+  high_at    = 0;
+  flood_sent = BACKLOG;
+  refusals   = 0;
+  worst_wait = 0;
+  checked    = 0;
+  next_trk   = 0;
+
+  // held line and backlog without room
+  order_ok[PORT][HELD_TRK] = 1'b0;
+  room[PORT] = 1'b0;
+  tick();
+  send_out(held);
+  for (int t = 0; t < BACKLOG; t++) begin
+    sent_at[t] = cycle;
+    busy[t]    = 1'b1;
+    send_refuse(make_ctx(OP_READ, PORT, t, new_op(), 13, 0));
+  end
+  high           = make_ctx(OP_READ, PORT, HIGH_TRK, new_op(), 14, 0);
+  high_sent      = cycle;
+  busy[HIGH_TRK] = 1'b1;
+  send_refuse(high);
+  next_trk   = BACKLOG;
+  room[PORT] = 1'b1;
+
+  // flood
+  for (int c = 0; c < CYCLES + TIMEOUT; c++) begin
+    bit flooding;
+    flooding = (c < CYCLES);
+    if (!flooding && refusals == flood_sent && held_at != 0 && high_at != 0) break;
+    if (c == OPEN_AT) begin
+      order_ok[PORT][HELD_TRK] = 1'b1;
+      open_cycle = cycle;
+    end
+
+    while (checked < seen_r.size()) begin
+      int unsigned trk;
+      trk = seen_r[checked].rsp.trk;
+      check(seen_r[checked].port == PORT, $sformatf("release on port %0d", seen_r[checked].port));
+      if (trk == HELD_TRK) begin
+        held_at = seen_r[checked].at;
+        check(rsp_matches(seen_r[checked].rsp, held), "held line");
+      end else begin
+        check(
+            seen_r[checked].rsp.resp == RESP_SLVERR && seen_r[checked].rsp.data == '0
+                && !seen_r[checked].rsp.counted && !seen_r[checked].rsp.poison,
+            $sformatf("refusal on tracker %0d", trk));
+        if (trk == HIGH_TRK) begin
+          high_at = seen_r[checked].at;
+        end else begin
+          if (seen_r[checked].at - sent_at[trk] > worst_wait) begin
+            worst_wait = seen_r[checked].at - sent_at[trk];
+          end
+          refusals++;
+        end
+        busy[trk] = 1'b0;
+      end
+      checked++;
+    end
+
+    refuse_valid = 1'b0;
+    if (flooding) begin
+      for (int k = 0; k < FLOOD_TRKS; k++) begin
+        int unsigned trk;
+        trk = (next_trk + k) % FLOOD_TRKS;
+        if (!busy[trk] && !refuse_valid) begin
+          refuse_valid = 1'b1;
+          refuse       = make_ctx(OP_READ, PORT, trk, new_op(), 13, 0);
+          busy[trk]    = 1'b1;
+          sent_at[trk] = cycle;
+          next_trk     = (trk + 1) % FLOOD_TRKS;
+          flood_sent++;
+        end
+      end
+    end
+    tick();
+  end
+  refuse_valid = 1'b0;
+  idle(2);
+
+  check(held_at != 0 && held_at - open_cycle <= HELD_WAIT, $sformatf(
+        "held line released %0d cycles after its order", held_at - open_cycle));
+  check(high_at != 0 && high_at - high_sent <= REFUSAL_WAIT, $sformatf(
+        "refusal on tracker %0d released %0d cycles after it", HIGH_TRK, high_at - high_sent));
+  check(worst_wait <= REFUSAL_WAIT, $sformatf("flood refusal waited %0d cycles", worst_wait));
+  check(refusals == flood_sent && flood_sent > CYCLES, $sformatf(
+        "%0d of %0d flood refusals released", refusals, flood_sent));
   end_test();
 endtask
 
