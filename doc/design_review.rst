@@ -735,8 +735,8 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        turn from the tracker after the last refusal picked. While its port has
        room, a verified entry is picked within 31 cycles and a refusal within
        124 cycles of becoming eligible
-     - ``read_refusal_flood`` in ``make test-wrv``, ``a_eligible_wait_bound``.
-       No top-level test yet
+     - ``read_refusal_flood`` in ``make test-wrv``, ``a_eligible_wait_bound``,
+       ``top_refusal_flood_release``
    * - 78
      - The text named ``ingress_rverify_room`` without the depth of the R output
        buffer or what room counts, so that neither one response per cycle with

@@ -154,6 +154,7 @@ targets are the requirements' figures.
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
 | Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
 | Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 27 in each run, also with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
+| Same with that memory while port 0 floods reads of an unbound slot beside its own reads, until a `slot_release` of its slot completes | at most 40 | 28 (seed 316) | `make test` (`top_refusal_flood_release`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
 | Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
 | Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
