@@ -51,9 +51,10 @@ SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 SYN_UTIL_optable_wake = 20
 SYN_UTIL_search_ctrl = 20
 
-# The read verifier's 32 register file macros and their 512-bit read buses congest global routing
-# at the default utilization.
+# The read verifier's 32 and the write path's 29 register file macros, with their 512-bit buses,
+# congest global routing at the default utilization.
 SYN_UTIL_smie_rverify = 25
+SYN_UTIL_smie_wpath = 25
 
 # Runs whose hold slack at BC came out negative after detailed routing, with the flow's repair at
 # no margin, repair hold at the clock tree and global routing stages with this margin in ps, so
