@@ -384,7 +384,7 @@ The pick is a tree of registered partial picks in three stages.
 Stage  Inputs                               Output register
 =====  ===================================  =====================================
 a0     Counts, slot state, cap and credit   One candidate per group of eight
-       room as registered in this cycle     slots of a source (40)
+       room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
 a2     Source candidates, the picks of     ``pick_q``
        the last three cycles
@@ -420,11 +420,27 @@ deficits.
 
 The late tier keeps a slot that has reached its cap, or a class without
 credits, in the candidate registers as long as its source has nothing else to
-offer. a2 checks the cap and the credits exactly in every cycle, so the slot is
-picked in the first cycle its room returns, instead of three cycles later when
-the registered room has passed through a0 and a1. A late candidate is offered
-only when its group or source has no other candidate, so it never displaces
-one.
+offer. a2 checks the cap and the credits exactly in every cycle, so the slot
+can be picked in the cycle in which its answer is registered (the cycle after
+the upstream R or B handshake), with ``pick_q`` one cycle later. Through the
+registered room the same pick comes three cycles later, after a0 and a1. A
+late candidate is offered only when its group or source has no other
+candidate, so it never displaces one. A group with several late slots turns
+round robin over them, so with several capped slots of one source the slot
+held in a2 is not necessarily the one whose answer comes next, and the others
+take the path through a0.
+
+The cap room is counted as follows. The outstanding count of a slot and cap
+(reads under ``max_rd``, writes under ``max_wr``) rises at the edge after a
+counted pick in ``pick_q`` and falls at the edge after an answer registered by
+the ingress (``ingress_arb_rdone_valid`` or ``ingress_arb_bdone_valid`` with
+the slot). In every cycle the arbiter forms the next count, which is the count
+plus a capped pick of the slot and cap in ``pick_q`` less the answers of the
+slot and cap registered in this cycle. The slot has room when the next count
+is below the cap. a2 uses this comparison for its exact check, and the same
+comparison is registered as the a0 room of the next cycle. For an R handshake
+in cycle T the answer is registered in T+1, a late candidate of the slot that
+a2 holds can be picked in T+1, and a0 sees the room in T+2.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -447,7 +463,10 @@ without a refill, so that a candidate that misses a check for a cycle keeps
 its share. Otherwise every requester is refilled by its quantum, a requester
 without a candidate keeps only its debt, and the pick goes to an eligible
 requester that is positive after the refill, in round-robin order, or to any
-eligible one when none is. The refill pick must respect the refilled deficits,
+eligible one when none is. Within the tier that makes the pick, eligible late
+candidates go first, in round-robin order among themselves, because they have
+waited for their room. A late candidate is eligible only when its room has
+returned. The refill pick must respect the refilled deficits,
 because a requester whose charge exceeds its quantum (a weight-1 source of
 partial writes) would otherwise take the refill picks in turn with the others
 and run into debt that it never repays, and would receive more than its share
@@ -456,18 +475,25 @@ while the others receive less.
 A pick made while no other requester has a candidate is charged only down to
 zero, and a deficit that is already negative keeps its value. A source has a
 candidate when its a1 register holds a refusal or normal candidate, or a late
-candidate that passes the exact checks in this cycle. A late candidate that
-fails them counts as no candidate, so a source at its cap neither holds back
-the refill nor keeps a positive balance through it, as the share definition
-owes it nothing while it has no room. Nothing is owed to the others while they
-have no work, so a source that sends partial writes alone carries no debt into
-the time when the others return.
+candidate with cap and credit room by the exact checks of this cycle. Such a
+late candidate counts also when another check holds it back (the list count
+against the picks in flight, the slot state, the meter or
+``keystore_arb_tweak_block``). A late candidate without cap or credit room
+counts as no candidate, so it does not hold back the refill, as the share
+definition owes its source nothing while it has no room. At a refill a source
+whose late candidate has no cap room is refilled like a source with a
+candidate: a positive deficit is set to its quantum and one at or below zero
+gains its quantum. It therefore has a positive balance when its room returns
+and is picked in the positive tier without waiting for the next refill. A
+source whose late candidate has cap room but no credit room is refilled like a
+source without a candidate. Nothing is owed to the others while they have no
+work, so a source that sends partial writes alone carries no debt into the
+time when the others return.
 
 a2 checks every candidate exactly. The list count minus the picks of the same
 list made in the last three cycles must be above zero. A normal candidate also
 needs its slot usable and without hold as they are now, the stale bit clear for
-a write-back, the slot's current cap above its outstanding count plus a capped
-pick in ``pick_q`` of the same slot and cap, the credits of the class above a
+a write-back, the slot's current cap above its next count, the credits of the class above a
 pick in ``pick_q`` that takes the same credit, a meter of at least one token
 and ``keystore_arb_tweak_block`` low, and a late candidate is checked in the
 same way. A refusal candidate must still meet the condition that made it one in
@@ -477,7 +503,7 @@ source offers another candidate in the next. A normal candidate whose slot has
 become unusable or whose write-back has become stale is therefore never picked
 as normal.
 
-The credit counters and the cap counts change at the edge after the pick, when
+The credit counters and the cap counts rise at the edge after the pick, when
 ``pick_q`` is valid, and the list counts fall at the same edge. A refusal still
 needs a queued entry, so it waits for its hazard and ID predecessors like any
 operation. A normal pick needs all of these:
@@ -549,8 +575,8 @@ report gives only the worst path into each unit.
      - Four-tier nine-way round robin, candidate select
      - 20
    * - a2
-     - Cap compare and slot select, count against three picks, tiered five-way deficit round robin, pick select
-     - 29
+     - Next cap count (pick and answers), compare and slot select, count against three picks, tiered five-way deficit round robin with late candidates first, pick select
+     - 33
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18

@@ -80,6 +80,8 @@ module smie_arb
   logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_count_q;
   logic           [   NUM_SLOTS-1:0][       CAP_W:0] cap_rd_base;
   logic           [   NUM_SLOTS-1:0][       CAP_W:0] cap_wr_base;
+  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_rd_next;
+  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_next;
   logic           [   NUM_SLOTS-1:0]                 cap_rd_ok_a2;
   logic           [   NUM_SLOTS-1:0]                 cap_wr_ok_a2;
   logic           [    CREDIT_W-1:0]                 credit_wq_q;
@@ -102,6 +104,8 @@ module smie_arb
   pick_info_t     [    NUM_REQS-1:0]                 req_info_a2;
   logic           [    NUM_REQS-1:0]                 req_eligible_a2;
   logic           [    NUM_REQS-1:0]                 req_backlog_a2;
+  logic           [    NUM_REQS-1:0]                 req_capped_a2;
+  logic           [    NUM_REQS-1:0]                 req_late_a2;
   logic           [    NUM_REQS-1:0]                 req_positive_a2;
   logic           [    NUM_REQS-1:0]                 req_ready_a2;
   logic           [    NUM_REQS-1:0]                 req_first_a2;
@@ -183,15 +187,30 @@ module smie_arb
     );
   end
 
-  // cap and credit room for a0, one cycle old
+  // Cap counts less the answers of this cycle, so that a2 and the a0 room see a returned slot
+  // in the cycle of its registered answer.
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
+      logic [CAP_W-1:0] rd_count;
+      logic [CAP_W-1:0] wr_count;
       cap_rd_base[t] = {1'b0, cap_rd_count_q[t]} + (CAP_W + 1)'(pick_q.valid && pick_q.capped &&
           !pick_q.cap_write && (pick_q.list.slot == SLOT_W'(t)));
       cap_wr_base[t] = {1'b0, cap_wr_count_q[t]} + (CAP_W + 1)'(pick_q.valid && pick_q.capped &&
           pick_q.cap_write && (pick_q.list.slot == SLOT_W'(t)));
-      cap_rd_ok_a2[t] = cap_rd_base[t] < {1'b0, keystore_arb_slot_max_rd[t]};
-      cap_wr_ok_a2[t] = cap_wr_base[t] < {1'b0, keystore_arb_slot_max_wr[t]};
+      rd_count = cap_rd_base[t][CAP_W-1:0];
+      wr_count = cap_wr_base[t][CAP_W-1:0];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (ingress_arb_rdone_valid[p] && ingress_arb_rdone_slot[p] == SLOT_W'(t)) begin
+          rd_count = rd_count - 1'b1;
+        end
+        if (ingress_arb_bdone_valid[p] && ingress_arb_bdone_slot[p] == SLOT_W'(t)) begin
+          wr_count = wr_count - 1'b1;
+        end
+      end
+      cap_rd_next[t]  = rd_count;
+      cap_wr_next[t]  = wr_count;
+      cap_rd_ok_a2[t] = cap_rd_next[t] < keystore_arb_slot_max_rd[t];
+      cap_wr_ok_a2[t] = cap_wr_next[t] < keystore_arb_slot_max_wr[t];
     end
   end
 
@@ -294,9 +313,12 @@ module smie_arb
       req_info_a2[s].refuse = refuse_ok;
       req_eligible_a2[s] = normal_ok || refuse_ok;
 
-      // A late candidate without cap or credit room is no candidate, because nothing is owed
-      // to a source while it has no room. One held only by the meter or the tweak block is.
+      // A late candidate counts as a candidate only with cap and credit room, because nothing
+      // is owed to a source while it has no room. One without cap room is still refilled, so
+      // that it keeps its balance for the answer that returns its room.
       req_backlog_a2[s] = cand.valid && (!cand.late || (cap_ok && credit_ok));
+      req_capped_a2[s] = cand.valid && cand.late && !cap_ok;
+      req_late_a2[s] = cand.late;
     end
   end
 
@@ -320,13 +342,19 @@ module smie_arb
   assign req_ready_tier_a2 = !req_held_back_a2 && |(req_eligible_a2 & req_ready_a2);
 
   always_comb begin
+    logic [NUM_REQS-1:0] tier;
     if (req_any_positive_a2) begin
-      req_first_a2 = rotate_req(req_eligible_a2 & req_positive_a2, req_ptr_mask_q);
+      tier = req_eligible_a2 & req_positive_a2;
     end else if (req_ready_tier_a2) begin
-      req_first_a2 = rotate_req(req_eligible_a2 & req_ready_a2, req_ptr_mask_q);
+      tier = req_eligible_a2 & req_ready_a2;
     end else begin
-      req_first_a2 = rotate_req(req_eligible_a2, req_ptr_mask_q);
+      tier = req_eligible_a2;
     end
+    // late candidates first, they have waited for their room
+    if (|(tier & req_late_a2)) begin
+      tier = tier & req_late_a2;
+    end
+    req_first_a2 = rotate_req(tier, req_ptr_mask_q);
   end
 
   always_comb begin
@@ -370,7 +398,8 @@ module smie_arb
           charged = charge(req_deficit_q[i], req_info_a2[i].cost, req_alone_a2);
         end
         if (|req_eligible_a2 && req_refill_a2) begin
-          req_deficit_q[i] <= refill(charged, req_weight[i], req_backlog_a2[i]);
+          req_deficit_q[i] <= refill(charged, req_weight[i],
+                                     req_backlog_a2[i] || req_capped_a2[i]);
         end else begin
           req_deficit_q[i] <= charged;
         end
@@ -384,22 +413,8 @@ module smie_arb
       cap_rd_count_q <= '0;
       cap_wr_count_q <= '0;
     end else begin
-      for (int t = 0; t < NUM_SLOTS; t++) begin
-        logic [CAP_W-1:0] rd_count;
-        logic [CAP_W-1:0] wr_count;
-        rd_count = cap_rd_base[t][CAP_W-1:0];
-        wr_count = cap_wr_base[t][CAP_W-1:0];
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (ingress_arb_rdone_valid[p] && ingress_arb_rdone_slot[p] == SLOT_W'(t)) begin
-            rd_count = rd_count - 1'b1;
-          end
-          if (ingress_arb_bdone_valid[p] && ingress_arb_bdone_slot[p] == SLOT_W'(t)) begin
-            wr_count = wr_count - 1'b1;
-          end
-        end
-        cap_rd_count_q[t] <= rd_count;
-        cap_wr_count_q[t] <= wr_count;
-      end
+      cap_rd_count_q <= cap_rd_next;
+      cap_wr_count_q <= cap_wr_next;
     end
   end
 

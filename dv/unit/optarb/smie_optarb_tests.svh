@@ -1458,7 +1458,7 @@ task automatic test_refuse_share();
 endtask
 
 // A slot at its cap stays in the candidate registers as a late candidate and is picked in the
-// cycle after the answer that returns its room, not when the room has passed through a0 and a1.
+// cycle of the registered answer that returns its room, so pick_q follows one cycle later.
 task automatic test_cap_room_pick();
   int gaps[$];
   saturate_ports('{});
@@ -1489,7 +1489,7 @@ task automatic test_cap_room_pick();
     longest = 0;
     foreach (gaps[i]) if (gaps[i] > longest) longest = gaps[i];
     $display("  cap_room_pick: answer to pick at most %0d cycles in 10 returns", longest);
-    foreach (gaps[i]) if (gaps[i] != 2) fail("capped slot not picked in the cycle its room returned");
+    foreach (gaps[i]) if (gaps[i] != 1) fail("capped slot not picked in the cycle its room returned");
   end
   drain(20000);
 endtask
