@@ -49,6 +49,8 @@ module smie_arb
   localparam int unsigned METER_W = 3;
   localparam logic signed [METER_W-1:0] METER_CAP = 3'sd2;
   localparam int unsigned HISTORY = 3;
+  localparam int unsigned ANSWER_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned NEED_W = CAP_W + 2;
 
   typedef struct packed {
     logic       valid;
@@ -84,6 +86,10 @@ module smie_arb
   logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_next;
   logic           [   NUM_SLOTS-1:0]                 cap_rd_ok_a2;
   logic           [   NUM_SLOTS-1:0]                 cap_wr_ok_a2;
+  logic           [    NUM_REQS-1:0]                 cap_write_a2;
+  logic           [    NUM_REQS-1:0]                 cap_free_a2;
+  logic           [    NUM_REQS-1:0]                 cap_reach_a2;
+  logic           [    NUM_REQS-1:0][  ANSWER_W-1:0] cap_need_a2;
   logic           [    CREDIT_W-1:0]                 credit_wq_q;
   logic           [    CREDIT_W-1:0]                 credit_ar_q;
   logic           [    CREDIT_W-1:0]                 credit_wtag_q;
@@ -104,7 +110,8 @@ module smie_arb
   pick_info_t     [    NUM_REQS-1:0]                 req_info_a2;
   logic           [    NUM_REQS-1:0]                 req_eligible_a2;
   logic           [    NUM_REQS-1:0]                 req_backlog_a2;
-  logic           [    NUM_REQS-1:0]                 req_capped_a2;
+  logic           [    NUM_REQS-1:0]                 req_owed_a2;
+  logic           [    NUM_REQS-1:0]                 req_frozen_a2;
   logic           [    NUM_REQS-1:0]                 req_late_a2;
   logic           [    NUM_REQS-1:0]                 req_positive_a2;
   logic           [    NUM_REQS-1:0]                 req_ready_a2;
@@ -187,8 +194,7 @@ module smie_arb
     );
   end
 
-  // Cap counts less the answers of this cycle, so that a2 and the a0 room see a returned slot
-  // in the cycle of its registered answer.
+  // next cap counts with the answers of this cycle, for the count registers and the a0 room
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
       logic [CAP_W-1:0] rd_count;
@@ -211,6 +217,28 @@ module smie_arb
       cap_wr_next[t]  = wr_count;
       cap_rd_ok_a2[t] = cap_rd_next[t] < keystore_arb_slot_max_rd[t];
       cap_wr_ok_a2[t] = cap_wr_next[t] < keystore_arb_slot_max_wr[t];
+    end
+  end
+
+  // The a2 cap check takes from registers the number of answers that the candidate's slot
+  // needs for room, so that only a short compare follows the answer inputs.
+  always_comb begin
+    for (int s = 0; s < NUM_REQS; s++) begin
+      logic [SLOT_W-1:0] slot;
+      logic [ CAP_W-1:0] count;
+      logic [ CAP_W-1:0] limit;
+      logic              picked;
+      logic [NEED_W-1:0] need;
+      slot = source_cand_a2_q[s].slot;
+      cap_write_a2[s] = class_kind(source_cand_a2_q[s].class_index, s == SRC_MAINT) != OP_READ;
+      count = cap_write_a2[s] ? cap_wr_count_q[slot] : cap_rd_count_q[slot];
+      limit = cap_write_a2[s] ? keystore_arb_slot_max_wr[slot] : keystore_arb_slot_max_rd[slot];
+      picked = pick_q.valid && pick_q.capped && (pick_q.cap_write == cap_write_a2[s]) &&
+          (pick_q.list.slot == slot);
+      need = NEED_W'(count) + NEED_W'(picked) - NEED_W'(limit) + NEED_W'(1);
+      cap_free_a2[s] = need[NEED_W-1] || (need == '0);
+      cap_reach_a2[s] = !cap_free_a2[s] && (need <= NEED_W'(NUM_PORTS));
+      cap_need_a2[s] = ANSWER_W'(need);
     end
   end
 
@@ -261,6 +289,7 @@ module smie_arb
       smie_op_kind_e kind;
       logic [SLOT_W-1:0] slot;
       logic [1:0] in_flight;
+      logic [ANSWER_W-1:0] answers;
       logic count_ok;
       logic stale;
       logic cap_ok;
@@ -284,7 +313,7 @@ module smie_arb
       req_info_a2[s].cost = cand.refuse ? 2'd1 : op_mac_cost(kind);
       req_info_a2[s].capped = !cand.refuse && (s != SRC_MAINT) &&
           (kind inside {OP_READ, OP_WRITE, OP_PWRITE});
-      req_info_a2[s].cap_write = kind != OP_READ;
+      req_info_a2[s].cap_write = cap_write_a2[s];
       req_info_a2[s].needs_ar = !cand.refuse && op_is_read_type(kind);
       req_info_a2[s].needs_wq = !cand.refuse && op_needs_wq(kind);
       req_info_a2[s].needs_wtag = !cand.refuse && op_needs_wtag(kind);
@@ -295,13 +324,17 @@ module smie_arb
           2'(same_list(pick_history_q[1].valid, pick_history_q[1].list, req_info_a2[s].list));
       count_ok = cand.count > SAT_COUNT_W'(in_flight);
       stale = (cand.class_index == CLASS_WBACK) && optable_arb_wback_stale[slot];
-      if (!req_info_a2[s].capped) begin
-        cap_ok = 1'b1;
-      end else if (req_info_a2[s].cap_write) begin
-        cap_ok = cap_wr_ok_a2[slot];
-      end else begin
-        cap_ok = cap_rd_ok_a2[slot];
+
+      // answers of the slot in this cycle, last in the cap check
+      answers = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (cap_write_a2[s] ? (ingress_arb_bdone_valid[p] && (ingress_arb_bdone_slot[p] == slot)) :
+            (ingress_arb_rdone_valid[p] && (ingress_arb_rdone_slot[p] == slot))) begin
+          answers = answers + 1'b1;
+        end
       end
+      cap_ok = !req_info_a2[s].capped || cap_free_a2[s] ||
+          (cap_reach_a2[s] && (answers >= cap_need_a2[s]));
       credit_ok = (!req_info_a2[s].needs_ar || credit_ar_ok_a2) &&
           (!req_info_a2[s].needs_wq || credit_wq_ok_a2) &&
           (!req_info_a2[s].needs_wtag || credit_wtag_ok_a2);
@@ -313,11 +346,20 @@ module smie_arb
       req_info_a2[s].refuse = refuse_ok;
       req_eligible_a2[s] = normal_ok || refuse_ok;
 
-      // A late candidate counts as a candidate only with cap and credit room, because nothing
-      // is owed to a source while it has no room. One without cap room is still refilled, so
-      // that it keeps its balance for the answer that returns its room.
-      req_backlog_a2[s] = cand.valid && (!cand.late || (cap_ok && credit_ok));
-      req_capped_a2[s] = cand.valid && cand.late && !cap_ok;
+      // A normal or late candidate counts as a candidate of its source only with cap and
+      // credit room by the checks above, and a late one also needs an entry left in its list,
+      // because a1 offers it only when its source has nothing else.
+      req_backlog_a2[s] = cand.valid &&
+          (cand.refuse || (cap_ok && credit_ok && (!cand.late || count_ok)));
+
+      // At a refill a source without cap room is refilled by the cost of its candidate. A read
+      // or full write keeps its balance and gains its quantum, so that it is picked when its
+      // room returns. A partial write keeps its deficit as it is, because its two MAC slots
+      // exceed the share owed to it between the answer and the grant. A source that waits only
+      // for credits is owed its share and keeps its balance.
+      req_owed_a2[s] = req_backlog_a2[s] || (cand.valid && !cand.refuse &&
+          (cap_ok ? !credit_ok : (req_info_a2[s].cost == 2'd1)));
+      req_frozen_a2[s] = cand.valid && !cand.refuse && !cap_ok && (req_info_a2[s].cost != 2'd1);
       req_late_a2[s] = cand.late;
     end
   end
@@ -331,8 +373,8 @@ module smie_arb
     end
   end
 
-  // A requester with credit whose candidate fails a check in this cycle holds the refill back,
-  // and the others borrow meanwhile, so that a short miss does not cost it its share.
+  // A requester with a candidate that fails a check in this cycle holds the refill back, and
+  // the others borrow meanwhile, so that a short miss does not cost it its share.
   assign req_any_positive_a2 = |(req_eligible_a2 & req_positive_a2);
   assign req_held_back_a2 = |(req_backlog_a2 & req_positive_a2);
   assign req_refill_a2 = !req_any_positive_a2 && !req_held_back_a2;
@@ -397,9 +439,8 @@ module smie_arb
         if (req_first_a2[i]) begin
           charged = charge(req_deficit_q[i], req_info_a2[i].cost, req_alone_a2);
         end
-        if (|req_eligible_a2 && req_refill_a2) begin
-          req_deficit_q[i] <= refill(charged, req_weight[i],
-                                     req_backlog_a2[i] || req_capped_a2[i]);
+        if (|req_eligible_a2 && req_refill_a2 && !req_frozen_a2[i]) begin
+          req_deficit_q[i] <= refill(charged, req_weight[i], req_owed_a2[i]);
         end else begin
           req_deficit_q[i] <= charged;
         end

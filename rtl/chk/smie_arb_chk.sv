@@ -64,6 +64,16 @@ module smie_arb_chk
   int                                          alone_low_q        [  NUM_SRCS];
   int                                          deficit_prev_q     [  NUM_SRCS];
   int                                          quantum_prev_q     [  NUM_SRCS];
+  logic          [   NUM_SLOTS-1:0]            cap_rd_picked;
+  logic          [   NUM_SLOTS-1:0]            cap_wr_picked;
+  int                                          cap_rd_answers     [ NUM_SLOTS];
+  int                                          cap_wr_answers     [ NUM_SLOTS];
+  logic          [    NUM_SRCS-1:0]            req_capped;
+  logic          [    NUM_SRCS-1:0]            req_one_slot;
+  logic          [    NUM_SRCS-1:0]            capped_refill_q;
+  int                                          capped_expect_q    [  NUM_SRCS];
+  logic          [    NUM_SRCS-1:0]            req_late;
+  logic          [    NUM_SRCS-1:0]            req_tier;
 
   assign pick_index = list_index(arb_optable_pick_list);
   assign append_index[0] = list_index(optable_arb_append_list[0]);
@@ -193,14 +203,6 @@ module smie_arb_chk
     optable_arb_append_valid[1] && optable_arb_append_valid[2] |->
         optable_arb_append_list[1] != optable_arb_append_list[2]);
 
-  // a late candidate without cap or credit room is neither picked nor counted as waiting
-  for (genvar i = 0; i < NUM_SRCS; i++) begin : g_late
-    a_late_no_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      source_cand_a2_q[i].valid && source_cand_a2_q[i].late && !req_backlog_a2[i] |->
-          !req_eligible_a2[i]);
-  end
-
   // a stale write-back is never picked as normal
   a_wback_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,15 +226,110 @@ module smie_arb_chk
     pick_capped && !pick_read |->
         cap_wr_count_q[arb_optable_pick_list.slot] < max_wr_prev_q[arb_optable_pick_list.slot]);
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_done
-    a_rdone_counted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_arb_rdone_valid[p] |-> cap_rd_count_q[ingress_arb_rdone_slot[p]] != '0);
-
-    a_bdone_counted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_arb_bdone_valid[p] |-> cap_wr_count_q[ingress_arb_bdone_slot[p]] != '0);
+  // counted picks in pick_q and answers of this cycle, by slot
+  always_comb begin
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      cap_rd_picked[t] = pick_capped && pick_read && (arb_optable_pick_list.slot == SLOT_W'(t));
+      cap_wr_picked[t] = pick_capped && !pick_read && (arb_optable_pick_list.slot == SLOT_W'(t));
+      cap_rd_answers[t] = 0;
+      cap_wr_answers[t] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (ingress_arb_rdone_valid[p] && (ingress_arb_rdone_slot[p] == SLOT_W'(t))) begin
+          cap_rd_answers[t]++;
+        end
+        if (ingress_arb_bdone_valid[p] && (ingress_arb_bdone_slot[p] == SLOT_W'(t))) begin
+          cap_wr_answers[t]++;
+        end
+      end
+    end
   end
+
+  // answers never take a cap count below zero
+  for (genvar t = 0; t < NUM_SLOTS; t++) begin : g_cap_floor
+    a_cap_rd_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cap_rd_answers[t] <= int'(cap_rd_count_q[t]) + int'(cap_rd_picked[t]));
+
+    a_cap_wr_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cap_wr_answers[t] <= int'(cap_wr_count_q[t]) + int'(cap_wr_picked[t]));
+  end
+
+  // Source candidates without room under their cap in this cycle, counted independently of
+  // the arbiter, and whether they cost one MAC slot
+  always_comb begin
+    for (int i = 0; i < NUM_SRCS; i++) begin
+      smie_op_kind_e kind;
+      logic [SLOT_W-1:0] slot;
+      int next;
+      int limit;
+      kind = class_kind(source_cand_a2_q[i].class_index, i == SRC_MAINT);
+      slot = source_cand_a2_q[i].slot;
+      if (kind == OP_READ) begin
+        next = int'(cap_rd_count_q[slot]) + int'(cap_rd_picked[slot]) - cap_rd_answers[slot];
+        limit = int'(keystore_arb_slot_max_rd[slot]);
+      end else begin
+        next = int'(cap_wr_count_q[slot]) + int'(cap_wr_picked[slot]) - cap_wr_answers[slot];
+        limit = int'(keystore_arb_slot_max_wr[slot]);
+      end
+      req_capped[i] = source_cand_a2_q[i].valid && !source_cand_a2_q[i].refuse &&
+          (i != SRC_MAINT) && (kind inside {OP_READ, OP_WRITE, OP_PWRITE}) && (next >= limit);
+      req_one_slot[i] = op_mac_cost(kind) == 2'd1;
+    end
+  end
+
+  // refills seen with a source at its cap, and the deficit its cost gives it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capped_refill_q <= '0;
+      capped_expect_q <= '{default: 0};
+    end else begin
+      for (int i = 0; i < NUM_SRCS; i++) begin
+        capped_refill_q[i] <= req_capped[i] && (req_eligible_a2 != '0) && req_refill_a2;
+        capped_expect_q[i] <= req_one_slot[i] ?
+            int'(refill(req_deficit_q[i], req_weight[i], 1'b1)) : int'(req_deficit_q[i]);
+      end
+    end
+  end
+
+  // Every eligible requester counts as a candidate, and one at its cap counts as none. At a
+  // refill a capped read or full write is refilled as backlogged and a capped partial write
+  // keeps its deficit.
+  for (genvar i = 0; i < NUM_SRCS; i++) begin : g_capped
+    a_eligible_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) req_eligible_a2[i] |-> req_backlog_a2[i]);
+
+    a_capped_none :
+    assert property (@(posedge clk) disable iff (!rst_n) req_capped[i] |-> !req_backlog_a2[i]);
+
+    a_capped_refill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      capped_refill_q[i] |-> int'(req_deficit_q[i]) == capped_expect_q[i]);
+  end
+
+  // tier of the pick, and late candidates first within it
+  always_comb begin
+    logic [NUM_SRCS-1:0] positive;
+    logic [NUM_SRCS-1:0] ready;
+    positive = req_eligible_a2 & req_positive_a2;
+    ready = req_eligible_a2 & req_ready_a2;
+    for (int i = 0; i < NUM_SRCS; i++) req_late[i] = source_cand_a2_q[i].late;
+    if (positive != '0) begin
+      req_tier = positive;
+    end else if (((req_backlog_a2 & req_positive_a2) == '0) && (ready != '0)) begin
+      req_tier = ready;
+    end else begin
+      req_tier = req_eligible_a2;
+    end
+  end
+
+  a_pick_in_tier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_eligible_a2 != '0 |-> $onehot(req_first_a2) && ((req_first_a2 & ~req_tier) == '0));
+
+  a_late_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_tier & req_late) != '0 |-> (req_first_a2 & req_late) != '0);
 
   // credits stay within the fifo depths
   a_credit_wq :

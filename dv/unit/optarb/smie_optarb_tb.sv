@@ -178,11 +178,13 @@ module smie_optarb_tb;
   bit completions_on;
   int cpl_min;
   int cpl_max;
+  int done_min;
   int done_max;
   int credit_rate;
   bit wq_hold;
   bit wtag_hold;
   bit rdone_hold[NUM_SLOTS];
+  bit bdone_hold[NUM_SLOTS];
 
   // completions and upstream answers waiting for their cycle
   longint cpl_due[NUM_CPL_PORTS][$];
@@ -675,7 +677,7 @@ module smie_optarb_tb;
               ));
         end
       end
-      done_due[r.src][r.kind!=OP_READ].push_back(cycle + $urandom_range(done_max, 1));
+      done_due[r.src][r.kind!=OP_READ].push_back(cycle + $urandom_range(done_max, done_min));
       done_slot[r.src][r.kind!=OP_READ].push_back(r.slot);
     end
     if (op_is_read_type(r.kind)) begin
@@ -763,7 +765,8 @@ module smie_optarb_tb;
         int best;
         best = -1;
         foreach (done_due[p][w][i]) begin
-          if (done_due[p][w][i] <= cycle && !(w == 0 && rdone_hold[done_slot[p][w][i]])) begin
+          if (done_due[p][w][i] <= cycle &&
+              !((w == 0) ? rdone_hold[done_slot[p][w][i]] : bdone_hold[done_slot[p][w][i]])) begin
             best = i;
             break;
           end
@@ -987,6 +990,7 @@ module smie_optarb_tb;
     completions_on = 1'b1;
     cpl_min = 5;
     cpl_max = 60;
+    done_min = 1;
     done_max = 30;
     credit_rate = 2;
     wq_hold = 1'b0;
@@ -1023,6 +1027,7 @@ module smie_optarb_tb;
       slot_max_rd[t] = CAP_W'(24);
       slot_max_wr[t] = CAP_W'(12);
       rdone_hold[t] = 1'b0;
+      bdone_hold[t] = 1'b0;
     end
     for (int s = 0; s < NUM_SRCS; s++) src_weight[s] = WEIGHT_W'(1);
     repeat (3) @(negedge clk);
@@ -1107,6 +1112,10 @@ module smie_optarb_tb;
         "cap_room_pick",
         "late_meter",
         "credit_alone",
+        "cap_answers_pick",
+        "capped_refill",
+        "cap_partial_share",
+        "cap_read_share",
         "two_merges",
         "lane1_line",
         "lane1_next",

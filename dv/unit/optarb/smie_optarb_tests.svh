@@ -1552,6 +1552,164 @@ task automatic test_credit_alone();
   drain(20000);
 endtask
 
+// Two answers of one slot in one cycle, from two ports, return two places under its cap. The
+// late candidates of both ports are picked in that cycle and the next.
+task automatic test_cap_answers_pick();
+  int first[2];
+  int second[2];
+  longint done_at;
+  int picks[$];
+  saturate_ports('{});
+  slot_max_rd[5] = CAP_W'(2);
+  rdone_hold[5] = 1'b1;
+  for (int p = 0; p < 2; p++) first[p] = add_request(p, OP_READ, 5, 64'hA000 + p, 1);
+  step();
+  for (int p = 0; p < 2; p++) second[p] = add_request(p, OP_READ, 5, 64'hA100 + p, 2);
+  run_cycles(40);
+  if (!reqs[first[0]].picked || !reqs[first[1]].picked || reqs[second[0]].picked ||
+      reqs[second[1]].picked) begin
+    fail("the first read of each port did not fill the cap of 2");
+  end
+  rdone_hold[5] = 1'b0;
+  done_at = -1;
+  for (int i = 0; i < 40 && picks.size() < 2; i++) begin
+    step();
+    if (done_at < 0 && rdone_valid[0] && rdone_valid[1] && rdone_slot[0] == SLOT_W'(5) &&
+        rdone_slot[1] == SLOT_W'(5)) begin
+      done_at = cycle;
+    end
+    if (done_at >= 0 && arb_optable_pick_valid && !arb_optable_pick_refuse &&
+        arb_optable_pick_list.slot == SLOT_W'(5)) begin
+      picks.push_back(int'(cycle - done_at));
+    end
+  end
+  if (done_at < 0) fail("the two answers did not come in one cycle");
+  $display("  cap_answers_pick: picks %0d and %0d cycles after the two answers",
+           picks.size() > 0 ? picks[0] : -1, picks.size() > 1 ? picks[1] : -1);
+  if (picks.size() != 2 || picks[0] != 1 || picks[1] != 2) begin
+    fail("the two returned places not picked in the cycle of the answers and the next");
+  end
+  drain(2000);
+endtask
+
+// At a refill a source stopped only by its cap is refilled by the cost of its candidate: a read
+// keeps its balance and gains its quantum, a partial write keeps its deficit.
+task automatic test_capped_refill();
+  int refills;
+  int read_low;
+  int pwrite_start;
+  bit pwrite_moved;
+  saturate_ports('{2});
+  cfg[1].slots = '{9};
+  cfg[2].slots = '{17};
+  slot_max_rd[9] = CAP_W'(1);
+  slot_max_wr[17] = CAP_W'(1);
+  for (int s = 0; s < NUM_PORTS; s++) cfg[s].enable = 1'b1;
+  run_cycles(200);
+  rdone_hold[9]  = 1'b1;
+  bdone_hold[17] = 1'b1;
+  run_cycles(40);
+  refills = 0;
+  read_low = 1;
+  pwrite_start = int'(u_arb.req_deficit_q[2]);
+  pwrite_moved = 1'b0;
+  for (int i = 0; i < 400; i++) begin
+    step();
+    for (int s = 1; s < 3; s++) begin
+      if (u_arb.req_backlog_a2[s] || u_arb.req_eligible_a2[s]) begin
+        fail($sformatf("port %0d at its cap counted as a candidate", s));
+      end
+    end
+    if (u_arb.req_refill_a2 && |u_arb.req_eligible_a2) refills++;
+    if (refills >= 3 && int'(u_arb.req_deficit_q[1]) < read_low) begin
+      read_low = int'(u_arb.req_deficit_q[1]);
+    end
+    if (int'(u_arb.req_deficit_q[2]) != pwrite_start) pwrite_moved = 1'b1;
+  end
+  $display("  capped_refill: %0d refills, capped read deficit at least %0d, capped partial write deficit %0d %s",
+           refills, read_low, pwrite_start, pwrite_moved ? string'("moved") : string'("kept"));
+  if (refills < 20) fail("too few refills while ports 1 and 2 were at their caps");
+  if (read_low != 1) fail("port 1 at its read cap not kept at its quantum by the refills");
+  if (pwrite_moved) fail("port 2 at its write cap changed its deficit");
+  rdone_hold[9]  = 1'b0;
+  bdone_hold[17] = 1'b0;
+  drain(20000);
+endtask
+
+// Ports 0, 2 and 3 read without caps while port 1 works under a small cap with long answers.
+// Every port is owed w / (sum of w) of a MAC slot per cycle over the backlogged ports, port 1
+// only while its slot has room. A pick is placed as a grant two cycles after pick_q, and an
+// answer returns its room in the cycle that the arbiter registers it.
+task automatic capped_share(string what, int weights[NUM_PORTS], smie_op_kind_e kind, int cap,
+                            int answer_min, int answer_max, real others_floor);
+  real owed[NUM_PORTS];
+  real low;
+  real capped_ratio;
+  int backlogged;
+  int outstanding;
+  longint placed[$];
+  saturate_ports(kind == OP_PWRITE ? '{1} : '{});
+  done_min = answer_min;
+  done_max = answer_max;
+  cfg[1].slots = '{9};
+  if (kind == OP_PWRITE) slot_max_wr[9] = CAP_W'(cap);
+  else slot_max_rd[9] = CAP_W'(cap);
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    src_weight[s] = WEIGHT_W'(weights[s]);
+    cfg[s].enable = 1'b1;
+    owed[s] = 0.0;
+  end
+  outstanding = 0;
+  backlogged = 0;
+  for (int i = 0; i < 9000; i++) begin
+    bit room;
+    int total;
+    step();
+    if (i == 1000) begin
+      for (int s = 0; s < NUM_SRCS; s++) src_cost[s] = 0;
+      stat_on = 1'b1;
+    end
+    if (arb_optable_pick_valid && !arb_optable_pick_refuse && arb_optable_pick_list.src == 1) begin
+      placed.push_back(cycle + 2);
+    end
+    while (placed.size() > 0 && placed[0] <= cycle) begin
+      void'(placed.pop_front());
+      outstanding++;
+    end
+    if ((kind == OP_PWRITE) ? bdone_valid[1] : rdone_valid[1]) outstanding--;
+    if (i < 1000) continue;
+    room = (ungranted_slot[1][9] > 0) && (outstanding < cap);
+    total = 0;
+    for (int s = 0; s < NUM_PORTS; s++) if (s != 1 || room) total += weights[s];
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      if (s != 1 || room) owed[s] += real'(weights[s]) / real'(total);
+    end
+    if (room) backlogged++;
+  end
+  stat_on = 1'b0;
+  low = 1.0e9;
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    if (s != 1 && real'(src_cost[s]) / owed[s] < low) low = real'(src_cost[s]) / owed[s];
+  end
+  capped_ratio = (owed[1] > 0.0) ? real'(src_cost[1]) / owed[1] : 0.0;
+  $display("  %s: port 1 backlogged %0d of 8000 cycles, received %0d, owed %0.1f (%0.3f), lowest other port %0.3f",
+           what, backlogged, src_cost[1], owed[1], capped_ratio, low);
+  if (low < others_floor) fail($sformatf("%s: another port below %0.2f of its share", what, others_floor));
+  for (int s = 0; s < NUM_PORTS; s++) src_weight[s] = WEIGHT_W'(1);
+  drain(20000);
+endtask
+
+// In step with the refills, a capped partial write picked at every return would leave the
+// other ports 0.87 of their share.
+task automatic test_cap_partial_share();
+  capped_share("cap_partial_share", '{1, 1, 1, 1}, OP_PWRITE, 8, 80, 80, 0.90);
+endtask
+
+// reads of a port of weight 1 of 6 answered at about its share, the worst case for the others
+task automatic test_cap_read_share();
+  capped_share("cap_read_share", '{2, 1, 2, 1}, OP_READ, 8, 52, 52, 0.90);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1590,6 +1748,10 @@ task automatic run_test(string name);
     "cap_room_pick": test_cap_room_pick();
     "late_meter": test_late_meter();
     "credit_alone": test_credit_alone();
+    "cap_answers_pick": test_cap_answers_pick();
+    "capped_refill": test_capped_refill();
+    "cap_partial_share": test_cap_partial_share();
+    "cap_read_share": test_cap_read_share();
     "two_merges": test_two_merges();
     "lane1_line": test_lane1_line();
     "lane1_next": test_lane1_next();
