@@ -360,6 +360,11 @@ fails when the figure misses it.
        of 4, owed only while it has room under the cap, over every window of
        10,000 cycles
      - At least 0.90
+   * - ``top_cap_partial_share``
+     - Lowest ratio of received to owed MAC slots of every port over every
+       window of 10,000 cycles, with one port under a small write cap and then
+       a small read cap, owed only while it has room
+     - At least 0.90
    * - ``top_refusal_debt``
      - Lowest ratio of received to owed MAC slots of port 1 (weight 1) over
        every window of 10,000 cycles, through 20,000 cycles of refused reads
@@ -812,9 +817,10 @@ specification's earliest grant, plus its delay from grant to that handshake.
        predecessor, and the oldest such request of an ID has no ungranted
        same-ID predecessor. A port with only refusals waiting is backlogged
    * - Room under the cap
-     - Fewer reads of the slot granted before the cycle and not past their R
-       handshake than ``max_rd``. A read counts up to and including the cycle
-       of its R handshake
+     - For a waiting read, fewer reads of the slot granted before the cycle
+       and not past their R handshake than ``max_rd``, and for a waiting
+       write, fewer such writes not past their B handshake than ``max_wr``. A
+       request counts up to and including the cycle of its handshake
    * - Owed
      - In every cycle, w_p divided by the sum of the weights of the
        backlogged ports. The maintenance source is idle in these tests
@@ -883,6 +889,17 @@ window. The cap counts from the grant, which the ports do not show, so the
 figure rests on the placement of the grants above. A design whose lone read is
 granted earlier than ten cycles after its arrival is charged the difference
 as room at every return.
+
+``top_cap_partial_share`` runs twice on the slots and memory latency of
+``top_cap_return`` and records each run as that test does. Slot 21 has caps of
+2 reads and 9 writes, and ports 0, 2 and 3 keep three reads each waiting. In
+the first run every port
+weight is 1 and port 1 keeps three partial writes waiting, so that its B
+responses return about every 10 cycles. In the second run the port weights are
+2, 1, 2 and 1 and port 1 keeps three reads waiting. Port 1 is backlogged while
+a waiting request has room under its cap, and every port must receive at least
+0.90 of its share in every window of both runs. With seed 317 (``make test``)
+the second run fails and is listed in ``dv/known_issues.txt``.
 
 Refusals and capped slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~

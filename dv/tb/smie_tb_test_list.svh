@@ -156,6 +156,10 @@ class smie_tests;
         smie_cap_return_test t = new(name);
         return t;
       end
+      "top_cap_partial_share": begin
+        smie_cap_partial_share_test t = new(name);
+        return t;
+      end
       "top_refusal_debt": begin
         smie_refusal_debt_test t = new(name);
         return t;

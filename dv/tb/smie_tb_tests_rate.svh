@@ -25,6 +25,7 @@ class smie_rate_meter;
   smie_env         env;
   int              weights      [4]   = '{1, 1, 1, 1};
   int              caps         [4]   = '{0, 0, 0, 0};
+  int              write_caps   [4]   = '{0, 0, 0, 0};
   int              window             = 10000;
   int              lag          [4]   = '{12, 39, 12, 3};
   int              quickest     [4]   = '{-1, -1, -1, -1};
@@ -45,6 +46,7 @@ class smie_rate_meter;
   bit              normal_ready [4][];
   bit              refusal_ready[4][];
   bit              room         [4][];
+  bit              write_room   [4][];
   int              got          [4][];
   int              refused_got  [4][];
 
@@ -163,9 +165,9 @@ class smie_rate_meter;
   endfunction
 
   function void analyse(longint from, longint to);
-    int pending[4][];
+    int pending[4][2][];
     int refusing[4][];
-    int outstanding[4][];
+    int outstanding[4][2][];
     int slot_pending[int][];
     int slot_outstanding[int][];
     match();
@@ -176,12 +178,15 @@ class smie_rate_meter;
       slot_outstanding[s] = new[span + 1];
     end
     for (int p = 0; p < 4; p++) begin
-      pending[p] = new[span + 1];
+      for (int w = 0; w < 2; w++) begin
+        pending[p][w] = new[span + 1];
+        outstanding[p][w] = new[span + 1];
+      end
       refusing[p] = new[span + 1];
-      outstanding[p] = new[span + 1];
       normal_ready[p] = new[span];
       refusal_ready[p] = new[span];
       room[p] = new[span];
+      write_room[p] = new[span];
       got[p] = new[span];
       refused_got[p] = new[span];
     end
@@ -199,15 +204,15 @@ class smie_rate_meter;
           slot_pending[op.slot][lo]++;
           slot_pending[op.slot][hi]--;
         end else begin
-          pending[op.port][lo]++;
-          pending[op.port][hi]--;
+          pending[op.port][op.is_write][lo]++;
+          pending[op.port][op.is_write][hi]--;
         end
       end
-      if (op.kind != REFUSED && !op.is_write &&
+      if (op.kind != REFUSED &&
           clip(op.grant + 1, op.answer < 0 ? FAR : op.answer + 1, lo, hi)) begin
-        outstanding[op.port][lo]++;
-        outstanding[op.port][hi]--;
-        if (capped) begin
+        outstanding[op.port][op.is_write][lo]++;
+        outstanding[op.port][op.is_write][hi]--;
+        if (capped && !op.is_write) begin
           slot_outstanding[op.slot][lo]++;
           slot_outstanding[op.slot][hi]--;
         end
@@ -222,16 +227,21 @@ class smie_rate_meter;
       end
     end
 
+    // reads under the read cap, writes under the write cap
     for (int p = 0; p < 4; p++) begin
-      int waiting = 0;
-      int busy = 0;
+      int waiting[2] = '{0, 0};
+      int busy[2] = '{0, 0};
       int refusals = 0;
       for (int i = 0; i < span; i++) begin
-        waiting += pending[p][i];
+        for (int w = 0; w < 2; w++) begin
+          waiting[w] += pending[p][w][i];
+          busy[w] += outstanding[p][w][i];
+        end
         refusals += refusing[p][i];
-        busy += outstanding[p][i];
-        room[p][i] = caps[p] == 0 || busy < caps[p];
-        normal_ready[p][i] = waiting > 0 && room[p][i];
+        room[p][i] = caps[p] == 0 || busy[0] < caps[p];
+        write_room[p][i] = write_caps[p] == 0 || busy[1] < write_caps[p];
+        normal_ready[p][i] = (waiting[0] > 0 && room[p][i]) ||
+            (waiting[1] > 0 && write_room[p][i]);
         refusal_ready[p][i] = refusals > 0;
       end
     end
@@ -755,26 +765,67 @@ class smie_refusal_share_test extends smie_rate_test;
 endclass
 
 class smie_cap_return_test extends smie_rate_test;
-  int span   = 20000;
-  int max_rd = 4;
+  int span     = 20000;
+  int slots[4] = '{20, 21, 22, 23};
+  int max_rd   = 4;
+  int max_wr   = 255;
 
   function new(string name);
     super.new(name);
   endfunction
 
-  task run();
-    int slots[4] = '{20, 21, 22, 23};
-    int at, seen;
-    int room = 0;
-    real owed, low;
-    longint from;
+  // port 1 capped, the others at caps of 255
+  task bind_slots();
     for (int p = 0; p < 4; p++) begin
-      env.setup_slot(slots[p], p + 1, 1, p == 1 ? max_rd : 255, 255);
+      env.setup_slot(slots[p], p + 1, 1, p == 1 ? max_rd : 255, p == 1 ? max_wr : 255);
       back_wide(slots[p]);
     end
     latency(8, 16);
     start_meter();
     meter.caps[1] = max_rd;
+    meter.write_caps[1] = max_wr;
+  endtask
+
+  // one recorded run, with the lowest share of every port, port 1 owed only while it has room
+  task record(string phase, output real lows[4]);
+    int room = 0;
+    int answers = 0;
+    int grants = 0;
+    int waited = 0;
+    int longest = 0;
+    longint from;
+    load(span, from);
+    for (int i = 0; i < meter.span; i++) if (meter.room[1][i] && meter.write_room[1][i]) room++;
+
+    // backlogged cycles of port 1 just before each of its grants
+    foreach (meter.ops[n]) begin
+      smie_rate_op op = meter.ops[n];
+      if (op.port != 1) continue;
+      if (op.answer >= from && op.answer < from + span) answers++;
+      if (op.grant > from && op.grant < from + span) begin
+        int stretch = 0;
+        for (int i = int'(op.grant - from) - 1; i >= 0 && meter.normal_ready[1][i]; i--) stretch++;
+        waited += stretch;
+        if (stretch > longest) longest = stretch;
+        grants++;
+      end
+    end
+    for (int p = 0; p < 4; p++) begin
+      int at, seen;
+      real owed;
+      lows[p] = meter.lowest(p, at, owed, seen);
+      show_port(p, {phase, "lowest share"}, at, owed, seen, lows[p]);
+    end
+    $display("%s: %sport 1 under caps of %0d reads and %0d writes had room in %0d of %0d cycles, received %0d MAC slots and was answered every %0.1f cycles",
+             name, phase, max_rd, max_wr, room, span, meter.received(1, 0, span),
+             real'(span) / real'(answers > 0 ? answers : 1));
+    $display("%s: %sport 1 was backlogged for %0.1f cycles on average and %0d at the most before a grant",
+             name, phase, real'(waited) / real'(grants > 0 ? grants : 1), longest);
+  endtask
+
+  task run();
+    real lows[4];
+    bind_slots();
     calibrate(smie_rate_meter::READ, 1, slots[1]);
     calibrate(smie_rate_meter::PARTIAL, 0, slots[0]);
 
@@ -784,22 +835,60 @@ class smie_cap_return_test extends smie_rate_test;
     write_slot[0] = slots[0];
     write_count[0] = 3;
     partial[0] = 1'b1;
-    load(span, from);
-    for (int i = 0; i < meter.span; i++) if (meter.room[1][i]) room++;
-    for (int p = 0; p < 4; p++) begin
-      int port_at, port_seen;
-      real port_owed;
-      real port_low = meter.lowest(p, port_at, port_owed, port_seen);
-      show_port(p, "lowest share", port_at, port_owed, port_seen, port_low);
-    end
-    low = meter.lowest(1, at, owed, seen);
-    $display("%s: port 1 under a read cap of %0d had room in %0d of %0d cycles and received %0d reads",
-             name, max_rd, room, span, meter.received(1, 0, span));
-    $display("%s: port 1 lowest share over the cycles with room %0.3f (window at +%0d, owed %0.1f, received %0d), target at least 0.90",
-             name, low, at, owed, seen);
-    if (low < 0.9)
+    record("", lows);
+    $display("%s: port 1 lowest share over the cycles with room %0.3f, target at least 0.90",
+             name, lows[1]);
+    if (lows[1] < 0.9)
       env.error($sformatf("port 1 got %0.3f of the share owed while it had room under its cap, below 0.90",
-                          low));
+                          lows[1]));
+    env.sb.hook = null;
+    finish();
+  endtask
+endclass
+
+// Port 1 is held by a small cap beside three ports reading at their shares, with partial
+// writes at equal weights and then with reads at a sixth of the weight
+class smie_cap_partial_share_test extends smie_cap_return_test;
+  int weights[2][4] = '{'{1, 1, 1, 1}, '{2, 1, 2, 1}};
+
+  function new(string name);
+    super.new(name);
+    max_rd = 2;
+    max_wr = 9;
+  endfunction
+
+  task run();
+    real lows[4];
+    real worst = 1.0e9;
+    bind_slots();
+    calibrate(smie_rate_meter::READ, 1, slots[1]);
+    calibrate(smie_rate_meter::PARTIAL, 1, slots[1]);
+    $display("%s: port 1 alone, read answered %0d cycles and partial write %0d cycles after arrival",
+             name, meter.residency[smie_rate_meter::READ],
+             meter.residency[smie_rate_meter::PARTIAL]);
+
+    // partial writes under the write cap, then reads under the read cap
+    for (int k = 0; k < 2; k++) begin
+      string phase = k == 0 ? string'("partial writes, ") : string'("reads, ");
+      for (int p = 0; p < 4; p++) env.port_weight(p, weights[k][p]);
+      meter.weights = weights[k];
+      reads_only(slots);
+      if (k == 0) begin
+        read_count[1] = 0;
+        write_slot[1] = slots[1];
+        write_count[1] = 3;
+        partial[1] = 1'b1;
+      end
+      record(phase, lows);
+      for (int p = 0; p < 4; p++) begin
+        if (lows[p] < worst) worst = lows[p];
+        if (lows[p] < 0.9)
+          env.error($sformatf("%sport %0d got %0.3f of its share, below 0.90", phase, p,
+                              lows[p]));
+      end
+    end
+    $display("%s: lowest share of any port in either run %0.3f, target at least 0.90", name,
+             worst);
     env.sb.hook = null;
     finish();
   endtask
