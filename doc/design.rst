@@ -386,8 +386,9 @@ Stage  Inputs                               Output register
 a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
-a2     Source candidates, the picks of     ``pick_q``
-       the last three cycles
+a2     Source candidates, the picks of      ``pick_q``
+       the last three cycles, the answers
+       of this cycle
 =====  ===================================  =====================================
 
 In a0 every slot leaf marks each nonempty list as a refusal, normal or late
@@ -427,20 +428,48 @@ registered room the same pick comes three cycles later, after a0 and a1. A
 late candidate is offered only when its group or source has no other
 candidate, so it never displaces one. A group with several late slots turns
 round robin over them, so with several capped slots of one source the slot
-held in a2 is not necessarily the one whose answer comes next, and the others
-take the path through a0.
+held in a2 is not necessarily the one whose answer comes next. The others take
+the path through a0 and are offered as normal candidates with no preference
+over the other slots of their source.
 
-The cap room is counted as follows. The outstanding count of a slot and cap
-(reads under ``max_rd``, writes under ``max_wr``) rises at the edge after a
-counted pick in ``pick_q`` and falls at the edge after an answer registered by
-the ingress (``ingress_arb_rdone_valid`` or ``ingress_arb_bdone_valid`` with
-the slot). In every cycle the arbiter forms the next count, which is the count
-plus a capped pick of the slot and cap in ``pick_q`` less the answers of the
-slot and cap registered in this cycle. The slot has room when the next count
-is below the cap. a2 uses this comparison for its exact check, and the same
-comparison is registered as the a0 room of the next cycle. For an R handshake
-in cycle T the answer is registered in T+1, a late candidate of the slot that
-a2 holds can be picked in T+1, and a0 sees the room in T+2.
+Each slot has two cap counts of 8 bits, ``cap_rd_count_q`` for reads under
+``max_rd`` and ``cap_wr_count_q`` for OP_WRITE and OP_PWRITE under ``max_wr``.
+A count rises by one at the edge after a counted pick in ``pick_q``, which is
+a normal pick of a read or write of a port, and falls by the number of answers
+of its slot and class registered in the cycle. Each port gives at most one
+read answer (``ingress_arb_rdone_valid`` with ``ingress_arb_rdone_slot``) and
+one write answer (``ingress_arb_bdone_valid`` with ``ingress_arb_bdone_slot``)
+per cycle, one cycle after the upstream R handshake of the last beat or the B
+handshake, so a count can fall by up to four in one cycle. Only operations
+counted at a normal pick are answered in this way. A refused request, a burst
+included, gives no answer, because an answer that was never counted would take
+the count below zero and leave the slot without room for good. A release or a
+bind does not clear the counts, because a write stays counted until its
+upstream B, which can come after the release has completed and the slot has
+been bound again.
+
+The next count of a slot is its count plus a counted pick of the slot in
+``pick_q`` less the answers of the slot in this cycle, and the slot has room
+when the next count is below the cap as it is now. The next count is
+registered as the count and its room as the a0 room (``cap_rd_room_q`` and
+``cap_wr_room_q``). a2 makes the same comparison for the slot of each source
+candidate in a form that leaves the answer inputs last. From registers it forms
+the number of answers that the slot needs for room, which is the count plus a
+pick of the slot in ``pick_q`` less the cap plus one, and the slot has room
+when that number is at most zero or when the answers of the slot in this cycle
+reach it. For an R handshake in cycle T the answer is registered in T+1, a late
+candidate of the slot that a2 holds can be picked in T+1, and a0 sees the room
+in T+2. ``smie_arb_chk`` asserts that the answers never take a count below zero
+and that a counted pick finds its count below the cap in force at the pick.
+
+The earliest grant after an answer follows from this. With the handshake in T,
+the pick in T+1 and the grant two stages after ``pick_q`` in T+4, a port whose
+place under a cap returns is backlogged under the share definition of
+``doc/interface.rst`` for at least L = 3 cycles before it is granted. A port of
+weight fraction f that receives c MAC slots for each returned place can
+therefore receive at most c / (L x f) of the share it is owed. Reads reach 0.90
+of their share this way only up to f = 0.37, and a port of weight 4 of 7 that
+reads through slots at a read cap of 1 is held to about 0.58.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -456,45 +485,77 @@ pick is charged its MAC cost and a refusal is charged one slot, to the source
 and to the slot (or to the source's refusal list), so refusals take a share of
 their own source and slot and never more. A source's refusals and its normal
 work take turns in its slot and group choices, so neither holds back the
-other. Among eligible requesters a positive deficit
-goes first in round-robin order. When no eligible requester is positive but a
-requester with a candidate still is, the pick is made among the eligible ones
-without a refill, so that a candidate that misses a check for a cycle keeps
-its share. Otherwise every requester is refilled by its quantum, a requester
-without a candidate keeps only its debt, and the pick goes to an eligible
-requester that is positive after the refill, in round-robin order, or to any
-eligible one when none is. Within the tier that makes the pick, eligible late
-candidates go first, in round-robin order among themselves, because they have
-waited for their room. A late candidate is eligible only when its room has
-returned. The refill pick must respect the refilled deficits,
-because a requester whose charge exceeds its quantum (a weight-1 source of
-partial writes) would otherwise take the refill picks in turn with the others
-and run into debt that it never repays, and would receive more than its share
-while the others receive less.
+other. Among eligible requesters a positive deficit goes first in round-robin
+order. When no eligible requester is positive but a requester with a candidate
+still is, the pick is made among the eligible ones without a refill, so that a
+candidate that misses a check for a cycle keeps its share. Otherwise every
+requester is refilled, and the pick goes to an eligible requester that is
+positive after the refill, in round-robin order, or to any eligible one when
+none is. A refill is made only in a cycle with a pick, so no deficit changes in
+a cycle without an eligible requester, for example while the meter is empty.
+Within the tier that makes the pick, eligible late candidates go first, in
+round-robin order among themselves, because they have waited for their room. A
+requester is late when its a1 register marks its candidate late, and a late
+candidate is eligible only when its room has returned. The round-robin pointer
+of a2 moves past the picked requester at every pick, a late-first pick
+included. The refill pick must respect the refilled deficits, because a
+requester whose charge exceeds its quantum (a weight-1 source of partial
+writes) would otherwise take the refill picks in turn with the others and run
+into debt that it never repays, and would receive more than its share while
+the others receive less.
 
 A pick made while no other requester has a candidate is charged only down to
 zero, and a deficit that is already negative keeps its value. A source has a
-candidate when its a1 register holds a refusal or normal candidate, or a late
-candidate with cap and credit room by the exact checks of this cycle. Such a
-late candidate counts also when another check holds it back (the list count
-against the picks in flight, the slot state, the meter or
-``keystore_arb_tweak_block``). A late candidate without cap or credit room
-counts as no candidate, so it does not hold back the refill, as the share
-definition owes its source nothing while it has no room. At a refill a source
-whose late candidate has no cap room is refilled like a source with a
-candidate: a positive deficit is set to its quantum and one at or below zero
-gains its quantum. It therefore has a positive balance when its room returns
-and is picked in the positive tier without waiting for the next refill. A
-source whose late candidate has cap room but no credit room is refilled like a
-source without a candidate. Nothing is owed to the others while they have no
-work, so a source that sends partial writes alone carries no debt into the
-time when the others return.
+candidate when its a1 register holds a refusal candidate, or a normal or late
+candidate with cap and credit room by the exact checks of this cycle. A late
+candidate also needs its list count above the picks in flight, because a1
+offers it only when its source has nothing else. Such a candidate counts also
+when another check holds it back (the slot state, the meter or
+``keystore_arb_tweak_block``, and for a normal candidate the list count). A
+candidate without cap or credit room counts as none, so it does not hold back
+the refill. A refill treats each requester in one of three ways. Refilled as
+backlogged, a positive deficit is set to the quantum and one at or below zero
+gains the quantum. Refilled as idle, the deficit becomes the smaller of zero
+and the deficit plus the quantum, so a positive balance is lost and any debt is
+kept less one quantum. Kept, the deficit does not change. The quantum is the
+weight, and one for a weight of zero.
+
+==============================================  ==================
+Requester at a refill                           Refilled
+==============================================  ==================
+With a candidate                                As backlogged
+Candidate with cap room, without credit room    As backlogged
+Read or full write without cap room             As backlogged
+Partial write without cap room                  Kept
+Without a candidate                             As idle
+==============================================  ==================
+
+The share definition owes a source nothing while it has no room under its cap,
+but it owes a source that waits for credits its share, so a source that waits
+for credits keeps its balance without holding back the refill. A capped source
+of reads or full writes keeps a balance of at most one quantum. It is positive
+when its room returns once a refill has come while it was capped, provided
+that its deficit before that refill was above minus its quantum, and it is then
+picked late first in the positive tier. It receives one MAC slot for each
+return, more than the share owed to it over the three cycles from its answer
+to its grant, and the other ports keep at least about 0.91 of their share, the
+least for a reading port of weight fraction near 0.17 answered at about its
+share. A capped source of partial writes keeps its deficit, because its two MAC
+slots exceed that share by more than the other ports can give. A weight-1
+source of partial writes, usually left at -1 by its pick, then waits for two
+refills after its room returns. A source of partial writes of weight 2 or more
+is usually left at zero or above by its pick and is picked at the first refill
+after its room returns. When its answers come in step with the refills, the
+other ports receive about 0.81 to 0.87 of their share in the cases measured.
+
+Nothing is owed to the others while they have no work, so a source that sends
+partial writes alone carries no debt into the time when the others return.
 
 a2 checks every candidate exactly. The list count minus the picks of the same
 list made in the last three cycles must be above zero. A normal candidate also
 needs its slot usable and without hold as they are now, the stale bit clear for
-a write-back, the slot's current cap above its next count, the credits of the class above a
-pick in ``pick_q`` that takes the same credit, a meter of at least one token
+a write-back, room under the slot's current cap as given above, the credits of
+the class above a pick in ``pick_q`` that takes the same credit, a meter of at least one token
 and ``keystore_arb_tweak_block`` low, and a late candidate is checked in the
 same way. A refusal candidate must still meet the condition that made it one in
 a0: its slot not usable, or for a write-back the stale bit set. A candidate of
@@ -518,17 +579,18 @@ operation. A normal pick needs all of these:
 The slot deficits of a source are charged the MAC cost of a normal pick, or one
 for a refusal, when ``pick_q`` is valid, and all slots of the source with its
 refusal list are refilled at a pick whose source had no refusal or normal
-candidate with a positive deficit. An unusable slot is refilled with the
-quantum of the weight in its slot table entry. A pick whose slot was the only
-refusal or normal candidate of its source is charged only down to zero, like a requester
+candidate with a positive deficit. At that refill a slot with an entry in any
+of its lists is refilled as backlogged, whether its lists are refusal, normal
+or late candidates, and a slot without entries is refilled as idle. A capped
+slot of partial writes therefore gains its quantum at the slot level, where its
+requester keeps its deficit. Slot deficits only share the grants of their own
+source, so that balance moves grants between the slots of one source and never
+takes any from another source. An unusable slot is refilled with the quantum of the
+weight in its slot table entry. A pick whose slot was the only refusal or
+normal candidate of its source is charged only down to zero, like a requester
 alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
 slot choice can lag the charge by up to three picks, and several picks in a row
-can each refill. A refill sets a positive deficit of a requester or slot with a
-candidate to its quantum and adds the quantum to one at or below zero, so no
-balance rises above one quantum. The quantum is the weight, and one for a
-weight of zero. A source or slot that has run dry is refilled to the smaller of
-zero and its deficit plus its quantum, so it loses its positive balance and
-keeps any debt less one quantum.
+can each refill. No balance rises above one quantum.
 
 Deficits are 10-bit signed registers. A deficit at or below -256 is not
 charged, so debt stops growing there. The bounds below hold for every requester
@@ -543,7 +605,12 @@ and slot deficit and are asserted in ``smie_arb_chk`` and
 - In a2, a pick of a positive requester, or at a refill of one that the refill
   makes positive, leaves a deficit of at least -1.
 
-Deeper debt comes only from a pick made while a requester with credit holds
+``smie_arb_chk`` also asserts that an eligible requester counts as a candidate
+and a capped one does not, that a refill treats a capped requester by the cost
+of its candidate as the table above gives, and that the pick stays in its tier
+with late candidates first.
+
+Deeper debt comes only from a pick made while a requester with a candidate holds
 the refill back, or from a refill pick when no eligible requester becomes
 positive. The slot choice has no bound of the last kind, because it sees the
 slot deficits up to three picks late.
@@ -557,7 +624,9 @@ interval has plus the cap and the raw reads granted in it. They reach the input 
 grants (see `MAC pipeline`_), so the lines offered to the input in a given
 interval can still exceed it for a while.
 
-The estimates below count two-input gate levels from register to register.
+The estimates below count two-input gate levels from register to register, and
+for a2 also from the answer inputs, which reach a unit synthesized alone 500 ps
+after the clock (see `Synthesis`_).
 They have not been compared stage by stage with the synthesized netlist, whose
 report gives only the worst path into each unit.
 
@@ -575,8 +644,11 @@ report gives only the worst path into each unit.
      - Four-tier nine-way round robin, candidate select
      - 20
    * - a2
-     - Next cap count (pick and answers), compare and slot select, count against three picks, tiered five-way deficit round robin with late candidates first, pick select
-     - 33
+     - Cap count and cap select, answers needed for room (count, pick and cap), count against three picks, tiered five-way deficit round robin with late candidates first, pick select
+     - 31
+   * - a2 from the answer inputs
+     - Answer slot compares, answers against the number needed, eligibility, tiered five-way deficit round robin with late candidates first, pick select
+     - 24
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18
@@ -610,7 +682,7 @@ Stage       Register                           Work
 ==========  =================================  =================================
 a0          ``group_cand_a1_q`` (arbiter)      Slot leaves and group choice
 a1          ``source_cand_a2_q``               Group choice of each source
-a2          ``pick_q`` (``arb_optable_pick``)  Six-way deficit round robin,
+a2          ``pick_q`` (``arb_optable_pick``)  Five-way deficit round robin,
                                                exact checks
 g0          ``grant_op_g1_q`` (op table)       Head of the picked list, or the
                                                second entry behind g1, granted

@@ -26,7 +26,9 @@ were not taken, and the rule of rows 64 to 67 was built. Rows 68 to 71 come
 from the review of serving returned lines and write tags in grant order, which
 was not taken. The turn rule that row 68 proposes replaced the rule of row 64, and rows 72 to
 76 come from the review of the turn rule on the design text, which ended after
-its RTL was written.
+its RTL was written. Rows 90 to 100 come from the review of the arbiter's cap
+return (the answers of the cycle in the cap check, the refill of capped sources
+and late candidates first), made on the design text after its first RTL.
 The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -721,4 +723,121 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - Minor
      - The latency is counted as ``doc/design.rst`` states it. Listed in the
        README's known issues
+     - Documentation only
+   * - 90
+     - Every port weight 1, ports 0, 2 and 3 reading, port 1 sending partial
+       writes at a write cap whose B responses return about every 10 cycles.
+       Topped up at every refill while capped, port 1 is positive at each
+       return and picked at once, receives about 2.7 times the share owed to
+       it over the cycles with room, and the other ports receive about 0.87
+       of theirs
+     - Major
+     - A capped source is refilled by the cost of its candidate, a read or
+       full write as backlogged and a partial write keeping its deficit.
+       Lowest share of the other ports in the unit test
+       ``cap_partial_share`` and in ``top_cap_partial_share``, and
+       ``top_cap_return``, per rule: every capped source topped up 0.870,
+       0.921 and 0.968, partial writes refilled as idle 0.920, 0.958 and
+       0.968, every capped source kept 1.000, 0.985 and 0.764, the rule
+       taken 1.000, 0.987 and 0.968. A capped source of partial writes of
+       weight 2 or more, answered in step with the refills, still leaves the
+       others about 0.81 to 0.87 under every rule tried (unit testbench)
+     - ``top_cap_partial_share``, ``top_cap_return``, unit tests
+       ``capped_refill``, ``cap_partial_share`` and ``cap_read_share``
+   * - 91
+     - ``top_cap_slots``: port 1 at weight 4 of 7 reads through slots at a
+       read cap of 1. Every return leaves it backlogged for at least three
+       cycles before the earliest grant, so it can receive at most 0.58 of
+       its share, and 0.875 even with the handshake seen in its own cycle
+     - Major
+     - None in the design. The bound c / (L x f) with L = 3 is stated in
+       ``doc/design.rst``, and the specification has to decide between an
+       earliest grant after an answer, like the ten cycles after arrival, and
+       ports limited by their caps. The target stays at 0.90, and the test
+       is listed in ``dv/known_issues.txt`` (0.351 and 0.332)
+     - ``top_cap_slots``, failing
+   * - 92
+     - The answer inputs passed through the per-slot next count, the compare
+       with the cap and the slot select before the five-way deficit round
+       robin, a long path from a unit input with 500 ps of input delay
+     - Minor
+     - a2 forms from registers the number of answers that each candidate's
+       slot needs for room and compares the answers of the cycle with it
+       last. The level table names the path from the answer inputs (24
+       levels, a hand estimate, not synthesized)
+     - ``cap_room_pick``, ``cap_answers_pick``, ``a_cap_rd``, ``a_cap_wr``
+   * - 93
+     - After a late pick a0 offers the slot as normal from the room
+       registered before the pick. That candidate fails the exact cap check
+       but counted as a candidate, so a topped-up port held back the refill
+     - Minor
+     - A normal or late candidate counts as a candidate only with cap and
+       credit room by the exact checks, and one without cap room is refilled
+       by the rule of row 90
+     - ``a_capped_none``, ``a_eligible_counted``, ``capped_refill``
+   * - 94
+     - Two answers of one slot return its place while one read is queued.
+       After that read is picked, a2 still holds the late candidate with an
+       empty list, which counted as a candidate and could hold back the
+       refill for up to three cycles
+     - Minor
+     - A late candidate counts as a candidate only while its list count is
+       above the picks in flight
+     - No directed test
+   * - 95
+     - A source whose late candidate has cap room but no credit room was
+       refilled as having no candidate, although the specification owes a
+       source that waits for credits its share, and whether a port was topped
+       up or emptied depended on which of its late slots sat in a1
+     - Minor
+     - Such a source is refilled as backlogged and still does not hold back
+       the refill. ``top_write_share`` gives 0.738 with this rule and 0.732
+       without it, and the other share tests are unchanged
+     - ``top_write_share``, failing for row 73, ``top_fairness_debt``
+   * - 96
+     - With several capped slots of one source, a slot whose room returns
+       through a0 has no late-first preference
+     - Minor
+     - Kept. Such a slot already takes three cycles more than a late one,
+       and a preference does not shorten that path. In ``top_cap_slots``
+       port 1 receives 0.351 with two slots, where half of the returns take
+       the late path, and 0.332 with eight, where one in eight does, so the
+       preference cannot approach the bound of row 91, and it would add
+       levels to a0 and a1
+     - ``top_cap_slots``, failing
+   * - 97
+     - The text did not say how many answers come in a cycle, which
+       operations are answered, or whether a release or bind clears the cap
+       count. A refused answer that lowered the count would leave the slot
+       without room for good
+     - Documentation
+     - ``doc/design.rst`` gives one read and one write answer per port and
+       cycle, up to four per count, answers only for operations counted at a
+       normal pick, counts kept across a release and a bind, and the
+       register and signal names. ``smie_arb_chk`` asserts that the answers
+       never take a count below zero
+     - ``cap_answers_pick``, ``a_cap_rd_floor``, ``a_cap_wr_floor``
+   * - 98
+     - The refill of a slot whose lists are late on their cap was not defined
+     - Documentation
+     - A slot with an entry in any list is refilled as backlogged. This
+       differs from the requester rule for partial writes, and the text says
+       that it only moves grants between the slots of one source
+     - Documentation only
+   * - 99
+     - The text did not say how the a2 pointer moves at a late-first pick,
+       whether late in a2 is the a1 flag, or whether a refill comes without a
+       pick, and it claimed a positive balance at every return
+     - Documentation
+     - The pointer moves past the picked requester at every pick, late is the
+       a1 flag, a refill comes only with a pick, and the balance is positive
+       once a refill has come while capped from a deficit above minus the
+       quantum
+     - ``a_pick_in_tier``, ``a_late_first``
+   * - 100
+     - The a2 row of the stage table left out the answers, the grant path
+       table said six-way, the refill text said a requester with credit, and
+       the level table did not say which path its a2 figure counted
+     - Documentation
+     - Corrected in ``doc/design.rst``
      - Documentation only

@@ -898,8 +898,7 @@ weight is 1 and port 1 keeps three partial writes waiting, so that its B
 responses return about every 10 cycles. In the second run the port weights are
 2, 1, 2 and 1 and port 1 keeps three reads waiting. Port 1 is backlogged while
 a waiting request has room under its cap, and every port must receive at least
-0.90 of its share in every window of both runs. With seed 317 (``make test``)
-the second run fails and is listed in ``dv/known_issues.txt``.
+0.90 of its share in every window of both runs.
 
 Refusals and capped slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -960,11 +959,11 @@ never below the handshake figure, and the mean and least number of cycles from
 the R handshake of a slot's read to the grant of the next read of that slot.
 
 With the current arbiter, seeds 307, 308 and 309 (``make test``) give the
-figures below, and two more seeds of each test gave the same grant monitor
-figures to within 0.03. ``top_cap_slots`` fails and is listed in
+figures below. ``top_cap_slots`` fails and is listed in
 ``dv/known_issues.txt``. There a read that waits when its slot's room returns is
-granted 9.2 to 9.5 cycles after the R handshake on average and 5 at the least,
-with either number of slots.
+granted 5.0 cycles after the R handshake on average with two slots and 7.4 with
+eight, and 4 at the least. The earliest grant after an answer bounds the
+figure at about 0.58 (see the cap room in ``doc/design.rst``, Arbiter).
 
 .. list-table::
    :header-rows: 1
@@ -977,14 +976,14 @@ with either number of slots.
      - 0.972, and 0.977 in the window after the switch
      - 0.760, and 0.778 in the window after the switch
    * - ``top_refusal_closing``
-     - 0.985 (port 1)
-     - 0.987
+     - 0.983 (port 2)
+     - 0.985
    * - ``top_cap_slots``, 2 slots
-     - 0.264
-     - 0.183, the same with both placements
+     - 0.868
+     - 0.351, the same with both placements
    * - ``top_cap_slots``, 8 slots
-     - 0.377
-     - 0.298, the same with both placements
+     - 0.476
+     - 0.332, the same with both placements
 
 The handshake figure of ``top_refusal_debt`` lies below the monitor's because
 ports 0 and 2, held by their 16 write trackers, have most of their partial
@@ -1875,9 +1874,10 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
    * - ``cap_room_pick``
      - A port sends reads to one slot with a read cap of 1. The read
        completions of the slot are held for 30 cycles and then released, ten
-       times. Every time, the slot must be picked exactly two cycles after the
-       completion that returns its room, so the late candidate is picked as
-       the room returns and not after it has passed through a0 and a1
+       times. Every time, ``pick_q`` must show the slot exactly one cycle
+       after the registered answer that returns its room, so the late
+       candidate is picked as the room returns and not after it has passed
+       through a0 and a1
    * - ``late_meter``
      - Port 0 sends reads to a slot with a read cap of 1 beside a port of
        partial writes, and the tweak block is raised in one cycle in ten. In
@@ -1890,6 +1890,29 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
      - One port of reads runs alone while every AR credit returns 24 cycles
        after its grant, which needs more than 16 of the 32 credits. The port
        must be picked in at least 0.95 of 4,000 cycles
+   * - ``cap_answers_pick``
+     - Ports 0 and 1 each fill one of the two places of a slot at a read cap
+       of 2 and queue a second read. Their answers are held and then come in
+       one cycle. ``pick_q`` must show the slot one and two cycles after that
+       cycle, once for each port
+   * - ``capped_refill``
+     - Port 1 reads at a read cap of 1 and port 2 sends partial writes at a
+       write cap of 1 beside two ports of reads, and the answers of both
+       capped slots are held for 440 cycles. Neither capped port may count as
+       a candidate. After three refills port 1's deficit must stay at its
+       quantum, and port 2's deficit must not change, over at least 20
+       refills
+   * - ``cap_partial_share``
+     - Ports 0, 2 and 3 read without caps, and port 1 sends partial writes at
+       a write cap of 8, every answer coming 80 cycles after its grant. All
+       weights are 1. A grant is placed two cycles after ``pick_q``, and port
+       1 is owed its share only while it has room. Over 8,000 cycles ports 0,
+       2 and 3 must each receive at least 0.90 of their shares
+   * - ``cap_read_share``
+     - As ``cap_partial_share`` with port weights 2, 1, 2 and 1 and port 1
+       reading at a read cap of 8, every answer coming 52 cycles after its
+       grant, so that port 1 is answered at about its share. Ports 0, 2 and 3
+       must each receive at least 0.90 of their shares
    * - ``two_merges``
      - A read of port 0 and a write of port 1 to two lines, stamped in the
        same cycle, must merge in one cycle with the read on lane 0, the tie

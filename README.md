@@ -149,7 +149,8 @@ targets are the requirements' figures.
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.477 | `make test` (`top_maint_weight`) |
 | Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.6% | `make test` (`top_refusal_share`) |
-| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 63.6%, a miss (Known issues) | `make test` (`top_cap_return`) |
+| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 96.8% (seed 306) | `make test` (`top_cap_return`) |
+| Lowest share of any port beside a port under a write cap of 9 (partial writes, weights 1, 1, 1, 1) and then a read cap of 2 (weights 2, 1, 2, 1), measured at the ports | at least 90% | 98.7% (seed 317) | `make test` (`top_cap_partial_share`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
 | Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
@@ -437,19 +438,15 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Five tests are listed.
+pass fails the run until it is removed from the list. Four tests are listed.
 
-- `top_cap_return` fails and is listed in `dv/known_issues.txt`. Port 1, whose
-  slot has a read cap of 4, receives 0.636 of the share owed over the cycles in
-  which it has room under its cap (seed 306), against at least 0.90. A read
-  whose room has returned is granted at the earliest three cycles after the
-  upstream R handshake that returns it, and then waits for its turn among the
-  ports (`doc/design_review.rst`, row 36).
-- `top_cap_slots` fails and is listed. Port 1 (weight 4) reading through two
-  or eight slots at a read cap of 1 receives 0.183 and 0.298 of the share owed
-  over the cycles in which one of its slots has room and a waiting read (seed
-  309), because a read whose room returns is granted 9.5 cycles after the R
-  handshake on average (row 44).
+- `top_cap_slots` fails and is listed in `dv/known_issues.txt`. Port 1
+  (weight 4) reading through two or eight slots at a read cap of 1 receives
+  0.351 and 0.332 of the share owed over the cycles in which one of its slots
+  has room and a waiting read (seed 309). Every returned place leaves the port
+  backlogged for at least three cycles before its earliest grant, which holds a
+  port of weight 4 of 7 to about 0.58 under the specification's definition
+  (`doc/design_review.rst`, row 91).
 - `top_latency_reorder` fails and is listed. With a memory that returns due
   lines in a random order at 90% load, reads are released up to 45 cycles after
   their first RVALID (seed 58), against 40. A verified line waits at the read
@@ -485,16 +482,18 @@ pass fails the run until it is removed from the list. Five tests are listed.
   zero (row 34), and a source without a candidate at a refill loses its
   balance (row 37). The late tier picks a capped slot in the cycle its room
   returns only when that slot is the one its source offers, so a port with
-  several slots at their caps loses cycles at each return (about 83% of its
-  share with two slots at `max_rd` 1 and about 40% with eight, from the review
-  of the design text, row 44). Slot weights within a port are far from exact
+  several slots at their caps loses cycles at each return (rows 44 and 96,
+  `top_cap_slots` above). A capped port of partial writes of weight 2 or more
+  is picked at the first refill after each return, and when its answers come
+  in step with the refills the other ports receive about 0.81 to 0.87 of their
+  share in the op table unit testbench (row 90). Slot weights within a port are far from exact
   while another port takes every other pick (slots weighted 1 and 3 received
   897 and 1,103 picks in the op table unit test `refuse_share`, the same as
   before the change), because the slot deficits reach a0 a pick late. A
   released slot takes its turns among the other slots of its port, so its
   release can take tens of thousands of cycles beside a busy slot of weight
-  255 of the same port (row 52). No top-level test reaches rows 34, 37, 44 or
-  52.
+  255 of the same port (row 52). No top-level test reaches rows 34, 37 or 52,
+  or the partial writes of weight 2 of row 90.
 - Returned lines and write tags offered together take the MAC input in turn
   (`doc/design.rst`, MAC pipeline), which replaces a rule under which a write
   tag went ahead only after waiting 16 cycles and a port sending only full
