@@ -478,7 +478,7 @@ pass fails the run until it is removed from the list. Three tests are listed.
   zero (row 34), and a source without a candidate at a refill loses its
   balance (row 37). The late tier picks a capped slot in the cycle its room
   returns only when that slot is the one its source offers, so a port with
-  several slots at their caps loses cycles at each return (rows 44 and 96,
+  several slots at their caps loses cycles at each return (rows 44 and 91,
   `top_cap_slots` above). A capped port of partial writes of weight 2 or more
   is picked at the first refill after each return, and when its answers come
   in step with the refills the other ports receive about 0.81 to 0.87 of their
