@@ -137,19 +137,20 @@ the path, and ccache is used when present. Regenerating the vectors
 
 ## Measured results
 
-Every figure below was measured here by the make target named with it. The
-targets are the requirements' figures.
+Every figure below was measured here by the make target named with it, on
+commit f3eb5ff unless another commit is named. The targets are the
+requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.979 | `make test` (`top_throughput`) |
-| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.980 | `make test` (`top_throughput_pool`) |
+| Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.993 | `make test` (`top_throughput`) |
+| Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.986 | `make test` (`top_throughput_pool`) |
 | Downstream lines per cycle with reads alone, then full writes alone, four ports, memory latency 4 to 8, over 5,000 cycles | one verified line per cycle (test at least 0.98) | 1.000 and 1.000 | `make test` (`top_rate_one_class`) |
-| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 49.8%, a miss with weights 1, 1, 1, 4 (Known issues), and 97.2% with 2, 4, 4, 4 | `make test` (`top_rate_weights`) |
+| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 59.2%, a miss with weights 1, 1, 1, 4 (Known issues), and 100.0% with 2, 4, 4, 4 | `make test` (`top_rate_weights`) |
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
-| Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.477 | `make test` (`top_maint_weight`) |
-| Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.6% | `make test` (`top_refusal_share`) |
-| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 96.8% (seed 306) | `make test` (`top_cap_return`) |
+| Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.484 | `make test` (`top_maint_weight`) |
+| Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.9% | `make test` (`top_refusal_share`) |
+| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 97.9% (seed 306) | `make test` (`top_cap_return`) |
 | Lowest share of any port beside a port under a write cap of 9 (partial writes, weights 1, 1, 1, 1) and then a read cap of 2 (weights 2, 1, 2, 1), measured at the ports | at least 90% | 98.7% (seed 317) | `make test` (`top_cap_partial_share`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
@@ -157,17 +158,17 @@ targets are the requirements' figures.
 | Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 27 in each run, also with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
 | Same with that memory while port 0 floods reads of an unbound slot beside its own reads, until a `slot_release` of its slot completes | at most 40 | 28 (seed 316) | `make test` (`top_refusal_flood_release`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
-| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.4% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
-| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 102.9% (seed 197) | `make test` (`top_fairness_debt`) |
-| Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.964 | `make test` (`top_hot_line`) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.5% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
+| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 100.0% (seed 197) | `make test` (`top_fairness_debt`) |
+| Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.963 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
 | Weight-3 search, command to result, unit level, commit 42d31b3 | | 22,372,038 (605 CPU seconds) | `make search-w3` |
 | Weight-3 search, CMD write to the result leaving RUNNING, top level, no other job, commit d368f68 | | 22,372,074 (PASS, 123 CPU minutes with the model build) | `make search-w3-top` |
-| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 140 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs (seed 160) | `make test` (`top_search_fixed_wait_load`) |
-| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.152 lines per cycle | `make test` (`top_init_rate`) |
+| Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 140 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs, at a memory latency of 10 (seed 160) | `make test` (`top_search_fixed_wait_load`) |
+| Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.161 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit 35aee29, 2026-12-22 | at most 30 minutes | 22.7 minutes, 129.7 CPU minutes (test 61.5, planted faults 58.9), with a niced layout run beside it | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f3eb5ff, 2026-12-22 | at most 30 minutes | 17.4 minutes, 95.5 CPU minutes (test 38.9, planted faults 50.3), with niced layout, synthesis and gate-level runs beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 The fairness figures come from a grant monitor bound to the arbiter, which
@@ -400,22 +401,20 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit 35aee29 `make test` (run by `.ci/run`) ends with 125,531 passed and
-0 failed checks, with `top_cap_return` and `top_cap_slots` listed as failing.
-The unit testbenches count individual checks (crypto 99,104, key store and
-registers 25,289, correction search 634, register header 218) or tests
-(ingress and downstream port 25, op table and arbiter 44 on each of two seeds,
-write path and read verifier 17), and the top-level suite counts 156 runs on
-both builds. The commits after 35aee29 add `top_latency_mixed` and
-`top_write_share` (listed as failing), count the read latency from the first
-RVALID and change the ingress unit testbench; these were run alone, not in
-`.ci/run`. `make lint` and `make elab` are clean on both builds.
+On commit f3eb5ff `make test` (run by `.ci/run`) ends with 125,546 passed and
+0 failed checks, with `top_cap_slots`, `top_rate_weights` and
+`top_write_share` listed as failing. The unit testbenches count individual
+checks (crypto 99,104, key store and registers 25,289, correction search 634,
+register header 218) or tests (ingress and downstream port 25, op table and
+arbiter 48 on each of two seeds, write path and read verifier 20), and the
+top-level suite counts 160 runs on both builds. `make lint` and `make elab`
+are clean on both builds.
 The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
 1.7e-12 for weight limits 1, 2 and 3, computed from the formula on that page
 with no make target.
 
-On commit 35aee29 `make coverage` measures 100.0% of the counted lines (2,891)
-and 100.0% of the branches (1,120) of `rtl/*.sv` over every test suite, after
+On commit f3eb5ff `make coverage` measures 100.0% of the counted lines (2,928)
+and 100.0% of the branches (1,124) of `rtl/*.sv` over every test suite, after
 one waiver with its reason in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's block
 and branch counters, as `doc/testplan.rst` defines them. Expression and toggle
@@ -423,12 +422,8 @@ coverage are not measured. `make formal` runs ten proofs, every one unbounded:
 the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
-The table holds 63 planted faults. In the `.ci/run` of commit 35aee29
-`make mutants` killed 53 of the 56 rows it then held with the one test each row
-names, M26 is proved equivalent and M29 and M58 are waived. Rows M73 to M79, on
-the MAC input rule, were run alone (`scripts/mutants.py run --rows`), and
-`smie_crypto_tb` kills all seven, in 31 to 35 processor seconds each with the
-row's build.
+`make mutants` kills 60 of the 63 planted faults of the table with the one test
+each row names, M26 is proved equivalent and M29 and M58 are waived.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -449,15 +444,14 @@ pass fails the run until it is removed from the list. Three tests are listed.
   port of weight 4 of 7 to about 0.58 under the specification's definition
   (`doc/design_review.rst`, row 86).
 - `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
-  reads alone, ports 0 to 2 receive 0.551, 0.498 and 0.498 of their shares in
-  their worst windows (seed 303). The arbiter gives the four ports 0.14, 0.14,
-  0.14 and 0.56 MAC slots per cycle, the ratio of their weights. Port 3 is held
-  by its 32 read trackers, and most of its reads are granted in the cycle in
-  which they first count as waiting (ten cycles after arrival), so it counts as
-  backlogged in 5,426 of the 20,000 cycles, and in the other cycles ports 0 to 2
-  are owed a third of a MAC slot each. Counted from seven cycles after
-  acceptance, the definition the specification held before, the lowest share
-  was 0.972.
+  reads alone, ports 0 to 2 receive 0.592 of their shares in their worst
+  windows (seed 303). Port 3 is held by its 32 read trackers, and most of its
+  reads are granted within a few cycles of the tenth cycle after arrival, when
+  they first count as waiting. It counts as backlogged in 9,730 of the 20,000
+  cycles and receives 1.99 of the share owed to it, and in the other cycles
+  ports 0 to 2 are owed a third of a MAC slot each. Counted from seven cycles
+  after acceptance, the definition the specification held before, the lowest
+  share was 0.972.
 - `top_write_share` fails and is listed. Port 2 (weight 2) sending only full
   writes beside three ports whose reads and partial writes keep the MAC input
   busy receives 0.738 of its share in its worst window with a memory that
@@ -526,12 +520,9 @@ pass fails the run until it is removed from the list. Three tests are listed.
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
   been simulated. Every unit netlist passes its own top-level test
   (`make gate-units`).
-- `.ci/run` took 131.2 CPU minutes on commit 1c96924 (8 cores), under the
-  150 of the budget with little room. The planted faults now build the
-  unchanged copy first and reuse its objects, and build top-level rows without
-  counters at -O0, which took them from 108.6 to 53.4 CPU minutes. The tests
-  took 69.2, up from 46.4, with the new top-level tests. It has not been run on
-  two cores since.
+- `.ci/run` took 95.5 CPU minutes on commit f3eb5ff (8 cores), under the 150
+  of the budget. It has not been run on two cores since commit 1c5fc76, whose
+  run took 72.2 minutes of the 120 allowed.
 - A reset pulse that falls between two clock edges is not seen by
   `disable iff`, so a bound property that spans an edge (`|=>`) can fire
   across such a pulse. `smie_top_chk` guards its two response-hold properties
@@ -598,7 +589,8 @@ pass fails the run until it is removed from the list. Three tests are listed.
   `FAULT_STATUS`. Rows M73 to M79 were chosen on the MAC input rule (the turn
   register and its reset, the choice between a returned line and a write tag,
   merge priority and the readies of the R slice and the write-tag queue). No
-  row has been drawn yet from the new lines of the arbiter.
+  row has been drawn yet from the cap check and capped refill of the arbiter or
+  from the per-port release of the read verifier.
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
