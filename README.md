@@ -184,38 +184,37 @@ handshakes hold the monitor's figure in every window (seed 54).
 and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
 Synthesis). Ports carry the budgets of `syn/constraint.sdc` given there, so a
-path from a port starts 500 ps into the cycle. Run
-on commit f0c377a, whose RTL differs from this tree only in the MAC input
-rule and the split of the register block, the whole design has
-1,763,929 cells and 52 RAM macros in 241,873 µm², with a worst setup slack of
-+506.6 ps at WC (the ingress arrival pointer into the initializer's run line)
-and +1,378.5 ps at BC, and no negative setup path. Hold slack before the clock
-tree is built is +41.9 ps at WC and -5.8 ps at BC, with the minimum output
-delay of -50 ps. It is reported only, because hold is repaired
-after placement. The run
-(`make synth SYN_JOBS=4`) took 114 minutes beside other builds. Every netlist carries the RTL stamp of
-`syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
-differs from the tree. The unit table below is of commit d368f68 and has not
-been redone for this tree.
+path from a port starts 500 ps into the cycle. Run on the RTL of commit
+f3eb5ff, the whole design has 1,782,924 cells and 76 RAM macros in
+249,349 µm², with a worst setup slack of +506.6 ps at WC (the ingress arrival
+pointer into the initializer's run line) and +1,415.9 ps at BC, and no
+negative setup path. Hold slack before the clock tree is built is +41.9 ps at
+WC and -5.8 ps at BC, with the minimum output delay of -50 ps. It is reported
+only, because hold is repaired after placement. The run (`make synth
+SYN_JOBS=2`) took about 100 minutes beside a layout run, and units whose RTL
+stamp had not changed kept their netlists when the arbiter, the read verifier
+and the top level were synthesized again. Every netlist carries the RTL stamp
+of `syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
+differs from the tree.
 
 | Unit instance | Cells | Area (µm²) | RAM macros | Worst setup slack into the unit | Worst path |
 |---|---|---|---|---|---|
-| `g_ingress[0..3].u_ingress` | 47,291 each | 6,404 each | 0 | +1,145.5 ps | `s_axi_wvalid[1]` to the port's write arrival FIFO |
-| `u_optable` | 415,838 | 52,366 | 0 | +1,315.0 ps | arbiter pick slot to an entry's queued flag |
-| `u_arb` | 176,881 | 22,515 | 0 | +786.7 ps | pick register to a request deficit register |
-| `u_mac` | 289,685 | 38,670 | 0 | +567.7 ps | round 10 key of the final AES to `mac_out` |
+| `g_ingress[0..3].u_ingress` | 48,258 (port 0) | 6,700 (port 0) | 0 | +806.2 ps | arrival FIFO pointer of port 1 to the R output register of port 2 |
+| `u_optable` | 536,324 | 64,522 | 0 | +1,053.3 ps | ingress arrival FIFO pointer to the merge register |
+| `u_arb` | 222,939 | 26,575 | 0 | +620.0 ps | op table ID predecessor register to a list count |
+| `u_mac` | 290,559 | 38,744 | 0 | +646.3 ps | round 10 key of the final AES to `mac_out` |
 | `u_tweak` | 83,407 | 12,459 | 8 | +1,079.3 ps | key store RAM read to the round 2 state |
-| `u_keystore` | 39,861 | 10,013 | 3 | +1,420.7 ps | downstream R slice count to `keystore_slot_gen` |
-| `g_search.u_search` | 268,311 | 34,018 | 0 | +1,035.4 ps | ingress arrival FIFO pointer to a job's stale watch |
-| `u_wpath` | 42,739 | 12,700 | 29 | +1,483.3 ps | `s_axi_wvalid` to the write buffer entry |
-| `u_rverify` | 14,453 | 4,279 | 8 | +1,167.3 ps | `mac_out` to the upstream R register |
-| `u_dnport` | 26,120 | 4,239 | 2 | +1,463.8 ps | `m_axi_rid` to the R slice |
-| `u_faultq` | 6,104 | 1,362 | 2 | +1,484.4 ps | downstream write completion to a fault bank |
-| `u_regs` | 29,496 | 3,881 | 0 | +1,056.6 ps | `paddr` to `key1_q` |
-| `u_init` | 5,135 | 680 | 0 | +901.0 ps | ingress arrival FIFO pointer to the run line register |
-| `g_scrub.u_scrub` | 7,630 | 1,028 | 0 | +884.4 ps | region register to region register |
-| `u_maint` | 613 | 89 | 0 | +1,475.4 ps | ingress arrival FIFO pointer to the maintenance request |
-| top level and outputs | 23 | 1 | 0 | +1,077.5 ps | `s_axi_wvalid` of port 1 to `s_axi_wready` of port 3 |
+| `u_keystore` | 39,861 | 10,013 | 3 | +1,427.8 ps | downstream R slice count to `keystore_slot_gen` |
+| `g_search.u_search` | 268,311 | 34,018 | 0 | +643.7 ps | ingress arrival FIFO pointer to a job's stale watch |
+| `u_wpath` | 44,775 | 12,976 | 29 | +1,615.3 ps | write queue count to itself |
+| `u_rverify` | 24,152 | 10,860 | 32 | +631.6 ps | `mac_out` to an entry's ready flag |
+| `u_dnport` | 30,749 | 4,892 | 2 | +1,463.0 ps | `m_axi_rid` to the R slice |
+| `u_faultq` | 6,198 | 1,368 | 2 | +1,164.3 ps | `paddr` to a drop counter |
+| `u_regs` | 29,309 | 3,850 | 0 | +1,059.5 ps | `paddr` to `apb_rdata_q` |
+| `u_init` | 5,135 | 680 | 0 | +506.6 ps | ingress arrival FIFO pointer to the run line register |
+| `g_scrub.u_scrub` | 7,630 | 1,028 | 0 | +562.3 ps | ingress arrival FIFO pointer to the region register |
+| `u_maint` | 613 | 89 | 0 | +1,083.7 ps | ingress arrival FIFO pointer to the maintenance request |
+| top level and outputs | 24 | 1 | 0 | +1,327.1 ps | downstream AR FIFO pointer to `m_axi_araddr` |
 
 Cells and area are each unit's own synthesis report, and the slack and paths
 come from the stitched design. The op table maps with ABC's area script
