@@ -313,40 +313,39 @@ key steps are the RTL modules, while the lane sum, whitening, compare,
 popcount and generation check are expressions and a function inside
 `smie_mac.sv` and are restated in the part, which must be kept equal to it.
 
-The runs below were made one at a time on 8 cores, on commit 8509b2f, on
-commit 37619fa (`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`,
-`arb_source`, `arb_group`), on commit 16b1492 (`optable_wake`, `search_ctrl`,
-`search_feed`, `aes_last`, `aes_block`), on commit eb3f2d0 (`smie_maint`), on
-commit 1e46b07 (`mac_final`) and on commit 970c129 (`smie_faultq`,
-`smie_ingress`, `optable_merge`, `optable_lists`, `optable_small`). The RTL of the units in each
-row is that of this tree, except `smie_regs` (split into two modules since),
-`arb_source` and `arb_group` (arbiter changed since) and `optable_wake` (list
-package changed since, in parts it does not use). Only the runs of commits
-eb3f2d0, 1e46b07 and 970c129 hold their outputs to the minimum output delay of
--50 ps. Every other run was constrained with 0 ps, so its hold slack at the
-outputs is not that of the current constraints. Several runs shared the
-machine with niced test builds and synthesis, which lengthened their wall
-times. The peak memory of the runs of commit 970c129 was not recorded. Every
-run is routed with every net connected and no router violation. Every run but
+The runs below were made one at a time on 8 cores. The runs of commits
+f47ba05 to c1e5011 (`smie_init`, `smie_scrub`, `smie_dnport`, `arb_source`,
+`arb_group`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
+`optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
+(`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
+the RTL of their units is that of this tree. The runs of commits 37619fa
+(`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
+(`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
+constrained with 0 ps, so their hold slack at the outputs is not that of the
+current constraints, and `smie_regs` (split into two modules since) and
+`optable_wake` (list package changed since, in parts it does not use) were
+laid out on older RTL. Several runs shared the machine with niced test builds,
+synthesis and gate-level builds, which lengthened their wall times. Every run
+is routed with every net connected and no router violation. Every run but
 `smie_keystore` has no negative setup or hold slack at either corner.
 `smie_keystore` ends with a hold slack of -3.9 ps at BC, which fails the run's
-check (Known issues).
+check (Known issues). `smie_rverify` and `smie_wpath` have no routed run on
+this RTL (Known issues).
 
 | Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 10 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
-| `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +36.5 | 9 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
+| `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +8.4 | 8 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
 | `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
-| `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +29.6 | 10 | 5.1 | `make pnr SYN_PNR_UNITS=smie_scrub` |
-| `smie_rverify` | 18,415 | 8 | 4,583 | 18,256 | +329.6 / +1,196.8 | +48.3 / +8.4 | 28 | 8.6 | `make pnr SYN_PNR_UNITS=smie_rverify` |
-| `smie_dnport` | 28,499 | 2 | 4,507 | 28,166 | +850.2 / +1,403.9 | +55.6 / +5.6 | 34 | 11.3 | `make pnr SYN_PNR_UNITS=smie_dnport` |
+| `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +9.8 | 13 | 4.9 | `make pnr SYN_PNR_UNITS=smie_scrub` |
+| `smie_dnport` | 32,836 | 2 | 5,154 | 32,342 | +905.9 / +1,387.8 | +68.9 / +13.1 | 31 | 12.8 | `make pnr SYN_PNR_UNITS=smie_dnport` |
 | `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
 | `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
-| `arb_source` | 795 | 0 | 76 | 814 | +1,339.9 / +1,704.2 | +75.2 / +45.0 | 5 | 1.6 | `make pnr-parts SYN_PARTS=arb_source` |
+| `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
-| `arb_group` | 6,049 | 0 | 689 | 5,812 | +806.4 / +1,464.2 | +53.6 / +37.8 | 13 | 5.4 | `make pnr-parts SYN_PARTS=arb_group` |
+| `arb_group` | 7,178 | 0 | 810 | 6,919 | +617.3 / +1,377.5 | +52.6 / +12.0 | 8 | 4.5 | `make pnr-parts SYN_PARTS=arb_group` |
 | `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
 | `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
@@ -367,12 +366,13 @@ the run that lays it out.
 
 | Module | Run | Routed on this RTL |
 |---|---|---|
-| `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_rverify`, `smie_dnport` | each whole | yes, `smie_dnport` on earlier RTL |
+| `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_dnport` | each whole | yes |
+| `smie_rverify` | whole | no, global routing ends congested at 40% and at 25% utilization |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
-| `smie_ram_1r1w` | inside `smie_faultq`, `smie_rverify`, `smie_dnport` (also `smie_wpath`, `tweak_rest`) | yes |
+| `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | routed only before `smie_regs_cmd` was split out |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
-| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | not yet run |
+| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no, global routing ends congested at 40% utilization |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
@@ -380,7 +380,7 @@ the run that lays it out.
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
 | `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
-| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | routed before the arbiter change only |
+| `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
 | `smie_search_ctrl`, `smie_search_feed` | their own parts | yes |
