@@ -496,23 +496,27 @@ pass fails the run until it is removed from the list. Three tests are listed.
   is not counted (row 76). In that phased load the memory holds returned lines
   while write tags take every other input cycle, and `top_latency_mixed` and
   `top_latency_reorder` measure 27 cycles from RVALID.
-- Layout misses its release figure. The whole-unit runs and parts of Layout are
-  routed with every figure met on the current constraints or earlier ones
-  (Layout), but only `smie_maint`, `mac_final`, `smie_faultq`, `smie_ingress`,
-  `optable_merge`, `optable_lists` and `optable_small` hold their outputs to the current
-  minimum output delay of -50 ps on the RTL of this tree. `smie_keystore` is
-  routed with positive setup slack, but the flow's hold repair at no margin
-  leaves -3.9 ps at BC, so its run fails; `mk/pnr.mk` now repairs its hold
-  with a margin of 20 ps, and that run has not been made. `smie_regs` (split
-  since its run), `smie_dnport`, `smie_wpath`, `smie_rverify`, `smie_init`,
-  `smie_scrub`, `arb_small`, `arb_group`, `arb_source`,
-  `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest`
-  still need a run on this RTL and these constraints. `mac_rest` (108,816
-  cells) and `search_jobs` (66,067 cells) stay past 50,000 cells, and the
-  top-level glue and the compare stage of `smie_search` are in no layout run.
-- `make synth` and the gate-level checks have not been run on this tree. The
-  full-design figures under Synthesis are of commit f0c377a, whose MAC input
-  rule and register block differ from this tree.
+- Layout misses its release figure.
+  - `smie_rverify`, whose four response buffers are 32 register file macros
+    of 64 x 64 with 512-bit read and write buses, does not route. Global
+    routing ended congested in both attempts, at the default 40% utilization
+    and at 25% (`SYN_UTIL_smie_rverify` in `mk/pnr.mk`), the second with a total
+    overflow of 375 on 34,761 nets at 22% of the routing resources used. Fewer,
+    deeper macros with one buffer read per cycle and the per-port release of
+    the fresh line would need a change of the design and its review.
+  - `smie_wpath` (29 register file macros) ended congested in global routing
+    at 40% utilization. Its second attempt at 25% had not finished when this
+    was written.
+  - `smie_keystore` is routed with positive setup slack, but the flow's hold
+    repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
+    repairs its hold with a margin of 20 ps, and that run has not been made.
+  - `smie_regs` (split since its run), `arb_small`, `optable_wake`,
+    `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest` have no run on
+    this RTL at the current constraints. The run of `smie_regs` was stopped by
+    the machine's memory limit in detailed routing while a synthesis ran beside
+    it. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+    50,000 cells, and the top-level glue and the compare stage of
+    `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
