@@ -223,40 +223,41 @@ come from the stitched design. The op table maps with ABC's area script
 ### Gate level
 
 `make gate-reset` takes each of the 18 unit netlists and the glue of `smie_top`
-from X through reset in Icarus. All 19 pass on the netlists of commit d368f68.
-The largest, the op table's, compiles in 57 s and runs in 121 s with a peak of
-4.2 GB.
+from X through reset in Icarus. All 19 pass on the netlists of the RTL of
+commit f3eb5ff.
 
 `make gate-units` builds the top-level testbench with Verilator 18 times, once
 for each unit with its synthesized netlist in place of its RTL and every other
 unit left as RTL, and runs one short test with the full scoreboard. Before each
-build it checks the netlist's RTL stamp. The
-maintenance units run `top_maint_cmds`, the search a weight-1 correction
-(`top_search_w1_time`), and every other unit `top_random_mixed`. All 18 pass on
-the netlists of commit d368f68. The op table's build took 75 minutes, 71 of
-them in Verilator at a peak of 8.1 GB, and the MAC's and the search's took 74
-and 63 minutes.
+build it checks the netlist's RTL stamp. The maintenance units run
+`top_maint_cmds`, the search a weight-1 correction (`top_search_w1_time`), and
+every other unit `top_random_mixed`. The netlists are those of the RTL of
+commit f3eb5ff. The builds ran on commits 52b91a2 to d5f36b4. The commits before
+f3eb5ff hold the earlier arbiter RTL, which only the builds of other units'
+netlists contain, and the arbiter's netlist was built on d5f36b4.
+Seventeen pass. The op table's build was still in Verilator after 115
+minutes, at 5.2 GB, when this table was written.
 
 | Unit netlist | Test (seed) | Result | Build, Verilator and C++ (s) | Run (s) | Checkers left out |
 |---|---|---|---|---|---|
-| `smie_maint` | `top_maint_cmds` (49) | PASS | 459 | 1.9 | `smie_maint_chk` |
-| `smie_init` | `top_maint_cmds` (49) | PASS | 390 | 2.0 | `smie_init_chk` |
-| `smie_scrub` | `top_maint_cmds` (49) | PASS | 386 | 3.4 | `smie_scrub_chk` |
-| `smie_faultq` | `top_random_mixed` (21) | PASS | 152 | 15.1 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
-| `smie_rverify` | `top_random_mixed` (21) | PASS | 278 | 21.7 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
-| `smie_dnport` | `top_random_mixed` (21) | PASS | 261 | 22.1 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
-| `smie_wpath` | `top_random_mixed` (21) | PASS | 354 | 20.6 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
-| `smie_regs` | `top_random_mixed` (21) | PASS | 303 | 20.4 | `smie_regs_chk` |
-| `smie_keystore` | `top_random_mixed` (21) | PASS | 305 | 22.8 | `smie_keystore_chk`, `smie_top_chk` |
-| `smie_tweak` | `top_random_mixed` (21) | PASS | 382 | 26.0 | `smie_tweak_chk`, `smie_ram_1r1w_chk` |
-| `smie_ingress_port0` | `top_random_mixed` (21) | PASS | 432 | 39.4 | `smie_ingress_chk` |
-| `smie_ingress_port1` | `top_random_mixed` (21) | PASS | 329 | 26.9 | `smie_ingress_chk` |
-| `smie_ingress_port2` | `top_random_mixed` (21) | PASS | 382 | 30.7 | `smie_ingress_chk` |
-| `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 369 | 20.2 | `smie_ingress_chk` |
-| `smie_arb` | `top_random_mixed` (21) | PASS | 896 | 27.0 | `smie_arb_chk`, `smie_arb_group_chk` |
-| `smie_mac` | `top_random_mixed` (21) | PASS | 4,412 | 13.7 | `smie_mac_chk` |
-| `smie_optable` | `top_random_mixed` (21) | PASS | 4,519 | 16.2 | `smie_optable_chk`, `smie_top_chk` |
-| `smie_search` | `top_search_w1_time` (86) | PASS | 3,767 | 3.4 | `smie_search_chk` |
+| `smie_maint` | `top_maint_cmds` (49) | PASS | 203 | 1.7 | `smie_maint_chk` |
+| `smie_init` | `top_maint_cmds` (49) | PASS | 234 | 2.0 | `smie_init_chk` |
+| `smie_scrub` | `top_maint_cmds` (49) | PASS | 189 | 2.2 | `smie_scrub_chk` |
+| `smie_faultq` | `top_random_mixed` (21) | PASS | 282 | 35.4 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
+| `smie_rverify` | `top_random_mixed` (21) | PASS | 350 | 43.4 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
+| `smie_dnport` | `top_random_mixed` (21) | PASS | 358 | 37.3 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
+| `smie_wpath` | `top_random_mixed` (21) | PASS | 365 | 24.9 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
+| `smie_regs` | `top_random_mixed` (21) | PASS | 182 | 24.8 | `smie_regs_chk` |
+| `smie_keystore` | `top_random_mixed` (21) | PASS | 217 | 34.1 | `smie_keystore_chk`, `smie_top_chk` |
+| `smie_tweak` | `top_random_mixed` (21) | PASS | 360 | 30.5 | `smie_tweak_chk`, `smie_ram_1r1w_chk` |
+| `smie_ingress_port0` | `top_random_mixed` (21) | PASS | 213 | 17.5 | `smie_ingress_chk` |
+| `smie_ingress_port1` | `top_random_mixed` (21) | PASS | 200 | 33.4 | `smie_ingress_chk` |
+| `smie_ingress_port2` | `top_random_mixed` (21) | PASS | 253 | 20.4 | `smie_ingress_chk` |
+| `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 231 | 16.7 | `smie_ingress_chk` |
+| `smie_arb` | `top_random_mixed` (21) | PASS | 893 | 17.1 | `smie_arb_chk`, `smie_arb_group_chk` |
+| `smie_mac` | `top_random_mixed` (21) | PASS | 3,977 | 43.6 | `smie_mac_chk` |
+| `smie_optable` | `top_random_mixed` (21) | not finished | | | `smie_optable_chk`, `smie_top_chk` |
+| `smie_search` | `top_search_w1_time` (86) | PASS | 2,027 | 12.2 | `smie_search_chk` |
 
 The checkers bound into a substituted unit, or naming its internal signals, are
 left out of its build. `smie_top_chk` names signals of the op table and the key
@@ -314,17 +315,16 @@ popcount and generation check are expressions and a function inside
 `smie_mac.sv` and are restated in the part, which must be kept equal to it.
 
 The runs below were made one at a time on 8 cores. The runs of commits
-f47ba05 to c1e5011 (`smie_init`, `smie_scrub`, `smie_dnport`, `arb_source`,
-`arb_group`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
+f47ba05 to 0e61f29 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
+`arb_source`, `arb_group`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
 `optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
 (`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
 the RTL of their units is that of this tree. The runs of commits 37619fa
-(`smie_regs`, `smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
+(`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
 (`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
 constrained with 0 ps, so their hold slack at the outputs is not that of the
-current constraints, and `smie_regs` (split into two modules since) and
-`optable_wake` (list package changed since, in parts it does not use) were
-laid out on older RTL. Several runs shared the machine with niced test builds,
+current constraints, and `optable_wake` was laid out before a change of the
+list package in parts that it does not use. Several runs shared the machine with niced test builds,
 synthesis and gate-level builds, which lengthened their wall times. Every run
 is routed with every net connected and no router violation. Every run but
 `smie_keystore` has no negative setup or hold slack at either corner.
@@ -339,7 +339,7 @@ this RTL (Known issues).
 | `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
 | `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +9.8 | 13 | 4.9 | `make pnr SYN_PNR_UNITS=smie_scrub` |
 | `smie_dnport` | 32,836 | 2 | 5,154 | 32,342 | +905.9 / +1,387.8 | +68.9 / +13.1 | 31 | 12.8 | `make pnr SYN_PNR_UNITS=smie_dnport` |
-| `smie_regs` | 32,975 | 0 | 4,098 | 32,509 | +421.0 / +1,308.4 | +53.4 / +37.0 | 67 | 11.7 | `make pnr SYN_PNR_UNITS=smie_regs` |
+| `smie_regs` | 32,785 | 0 | 4,063 | 32,316 | +477.9 / +1,131.2 | +57.3 / +9.4 | 25 | 11.5 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
 | `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
@@ -370,7 +370,7 @@ the run that lays it out.
 | `smie_rverify` | whole | no, global routing ends congested at 40% and at 25% utilization |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
-| `smie_regs`, `smie_regs_cmd` | `smie_regs` | routed only before `smie_regs_cmd` was split out |
+| `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
 | `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no, global routing ends congested at 40% utilization |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
@@ -510,11 +510,10 @@ pass fails the run until it is removed from the list. Three tests are listed.
   - `smie_keystore` is routed with positive setup slack, but the flow's hold
     repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
     repairs its hold with a margin of 20 ps, and that run has not been made.
-  - `smie_regs` (split since its run), `arb_small`, `optable_wake`,
-    `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest` have no run on
-    this RTL at the current constraints. The run of `smie_regs` was stopped by
-    the machine's memory limit in detailed routing while a synthesis ran beside
-    it. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+  - `arb_small`, `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs`
+    and `tweak_rest` have no run on this RTL at the current constraints. The
+    run of `arb_small` was stopped by the machine's memory limit in detailed
+    routing (17.0 GB) while a gate-level build ran beside it. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
     50,000 cells, and the top-level glue and the compare stage of
     `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
