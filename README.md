@@ -520,8 +520,9 @@ pass fails the run until it is removed from the list. Three tests are listed.
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
-  been simulated. Every unit netlist passes its own top-level test
-  (`make gate-units`).
+  been simulated. Of the 18 unit netlists of the RTL of commit f3eb5ff, 17
+  pass their own top-level test (`make gate-units`), and the op table's build
+  had not finished.
 - `.ci/run` took 95.5 CPU minutes on commit f3eb5ff (8 cores), under the 150
   of the budget. It has not been run on two cores since commit 1c5fc76, whose
   run took 72.2 minutes of the 120 allowed.
