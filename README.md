@@ -235,8 +235,8 @@ every other unit `top_random_mixed`. The netlists are those of the RTL of
 commit f3eb5ff. The builds ran on commits 52b91a2 to d5f36b4. The commits before
 f3eb5ff hold the earlier arbiter RTL, which only the builds of other units'
 netlists contain, and the arbiter's netlist was built on d5f36b4.
-Seventeen pass. The op table's build was still in Verilator after 115
-minutes, at 5.2 GB, when this table was written.
+All 18 pass. The op table's build took 138 minutes, 136 of them in Verilator
+at a peak of 10.6 GB, and the MAC's and the search's took 66 and 34 minutes.
 
 | Unit netlist | Test (seed) | Result | Build, Verilator and C++ (s) | Run (s) | Checkers left out |
 |---|---|---|---|---|---|
@@ -256,7 +256,7 @@ minutes, at 5.2 GB, when this table was written.
 | `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 231 | 16.7 | `smie_ingress_chk` |
 | `smie_arb` | `top_random_mixed` (21) | PASS | 893 | 17.1 | `smie_arb_chk`, `smie_arb_group_chk` |
 | `smie_mac` | `top_random_mixed` (21) | PASS | 3,977 | 43.6 | `smie_mac_chk` |
-| `smie_optable` | `top_random_mixed` (21) | not finished | | | `smie_optable_chk`, `smie_top_chk` |
+| `smie_optable` | `top_random_mixed` (21) | PASS | 8,270 | 39.4 | `smie_optable_chk`, `smie_top_chk` |
 | `smie_search` | `top_search_w1_time` (86) | PASS | 2,027 | 12.2 | `smie_search_chk` |
 
 The checkers bound into a substituted unit, or naming its internal signals, are
@@ -520,9 +520,8 @@ pass fails the run until it is removed from the list. Three tests are listed.
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
-  been simulated. Of the 18 unit netlists of the RTL of commit f3eb5ff, 17
-  pass their own top-level test (`make gate-units`), and the op table's build
-  had not finished.
+  been simulated. Every unit netlist of the RTL of commit f3eb5ff passes its
+  own top-level test (`make gate-units`).
 - `.ci/run` took 95.5 CPU minutes on commit f3eb5ff (8 cores), under the 150
   of the budget. It has not been run on two cores since commit 1c5fc76, whose
   run took 72.2 minutes of the 120 allowed.
