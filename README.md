@@ -372,7 +372,7 @@ the run that lays it out.
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
-| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no, global routing ends congested at 40% utilization |
+| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no, global routing ends congested at 40% and at 25% utilization |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
@@ -504,9 +504,10 @@ pass fails the run until it is removed from the list. Three tests are listed.
     overflow of 375 on 34,761 nets at 22% of the routing resources used. Fewer,
     deeper macros with one buffer read per cycle and the per-port release of
     the fresh line would need a change of the design and its review.
-  - `smie_wpath` (29 register file macros) ended congested in global routing
-    at 40% utilization. Its second attempt at 25% had not finished when this
-    was written.
+  - `smie_wpath` (29 register file macros) does not route either. Global
+    routing ended congested at 40% and at 25% utilization
+    (`SYN_UTIL_smie_wpath`), the second with a total overflow of 9,197 at 23%
+    of the routing resources used.
   - `smie_keystore` is routed with positive setup slack, but the flow's hold
     repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
     repairs its hold with a margin of 20 ps, and that run has not been made.
