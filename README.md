@@ -315,8 +315,8 @@ popcount and generation check are expressions and a function inside
 `smie_mac.sv` and are restated in the part, which must be kept equal to it.
 
 The runs below were made one at a time on 8 cores. The runs of commits
-f47ba05 to 0e61f29 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
-`arb_source`, `arb_group`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
+f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
+`arb_source`, `arb_group`, `arb_small`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
 `optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
 (`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
 the RTL of their units is that of this tree. The runs of commits 37619fa
@@ -346,6 +346,7 @@ this RTL (Known issues).
 | `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
 | `arb_group` | 7,178 | 0 | 810 | 6,919 | +617.3 / +1,377.5 | +52.6 / +12.0 | 8 | 4.5 | `make pnr-parts SYN_PARTS=arb_group` |
+| `arb_small` | 64,757 | 0 | 7,393 | 62,844 | +34.0 / +1,103.5 | +48.8 / +28.9 | 64 | 19.1 | `make pnr-parts SYN_PARTS=arb_small` |
 | `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
 | `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
@@ -379,7 +380,7 @@ the run that lays it out.
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
-| `smie_arb` | `arb_small` (16 slots, its minimum) | not yet run |
+| `smie_arb` | `arb_small` (16 slots, its minimum) | yes |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
@@ -511,10 +512,12 @@ pass fails the run until it is removed from the list. Three tests are listed.
   - `smie_keystore` is routed with positive setup slack, but the flow's hold
     repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
     repairs its hold with a margin of 20 ps, and that run has not been made.
-  - `arb_small`, `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs`
-    and `tweak_rest` have no run on this RTL at the current constraints. The
-    run of `arb_small` was stopped by the machine's memory limit in detailed
-    routing (17.0 GB) while a gate-level build ran beside it. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+  - `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and
+    `tweak_rest` have no run on this RTL at the current constraints.
+  - `arb_small` meets setup at WC by only 34.0 ps. Its first run was stopped
+    by the machine's memory limit in detailed routing while a gate-level build
+    ran beside it, and the run was resumed from global routing, so its wall
+    time adds both parts. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
     50,000 cells, and the top-level glue and the compare stage of
     `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
