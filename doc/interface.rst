@@ -462,16 +462,38 @@ answered.
 
 The weighted share of a port is computed over a window of 10,000 cycles. The
 MAC pipeline offers one MAC slot per cycle, and in each cycle that slot is
-divided among the sources that are backlogged in that cycle in proportion to
-their weights (the four port weights and the maintenance weight). A source is
-backlogged while it has a request that is ready to be granted, which is a
-request with no unfinished same-line predecessor, no ungranted same-ID
-predecessor, and room under its slot's cap, and that arrived at least ten
-cycles earlier, its earliest grant, so that the engine's internal pipeline is
-not counted as waiting. The share of port p is therefore
-the sum over the cycles of the window in which p is backlogged of
-w_p / (sum of w_s over the backlogged sources s), in MAC slots. The port
-receives the MAC use of its normal grants in the window and one MAC slot for
+divided among the sources that have work in proportion to their weights (the
+four port weights and the maintenance weight). A source is backlogged while it
+has a request that is ready to be granted. Such a request has no unfinished
+same-line predecessor, no ungranted same-ID predecessor and room under its
+slot's cap, and it is counted only from its earliest grant, so that the
+engine's internal pipeline is not counted as waiting. A source has work while
+it is backlogged or has a request that waits only for its earliest grant. The
+earliest grant of a request is the latest of these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Event
+     - Earliest grant
+   * - Arrival of the request (AR or AW handshake)
+     - 10 cycles later
+   * - Upstream R or B handshake that returns its room under the slot's cap
+     - 4 cycles later
+   * - Grant of a same-ID predecessor of another slot or class
+     - 8 cycles later
+   * - Downstream R of a same-line read predecessor
+     - 11 cycles later
+   * - Downstream B of a same-line write or partial write predecessor
+     - 12 cycles later
+
+A same-line predecessor is finished by its downstream response, the R of a
+read and the B of a full or partial write. The share of port p
+is the sum, over the cycles of the window in which p is backlogged, of
+w_p / (sum of w_s over the sources s that have work), in MAC slots. A request
+counts as backlogged and as having work up to the cycle before its grant. The
+port receives the MAC use of its normal grants in the window and one MAC slot for
 each refusal. A grant is not visible at the ports. With nothing else waiting, a
 read or partial write appears on the downstream AR channel 12 cycles after its
 grant, a full write on the AW channel 39 cycles after it, and the response to a
