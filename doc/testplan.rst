@@ -327,6 +327,23 @@ fails when the figure misses it.
        and the cycles of a ``slot_release`` of port 0's slot
      - At most 40 cycles, the release completed within a watchdog of 5,000
        cycles
+   * - ``top_latency_held``
+     - The latency at 90% load with reads alone on four IDs per port, in
+       periods of 128 cycles that start together on all ports. The memory
+       answers the first read of each ID in a period 80 cycles late and every
+       other read after 10 cycles, due lines in a random order, so that most
+       reads wait verified for their predecessor. A read counts as held when
+       its predecessor is answered more than 24 cycles after its own line was
+       offered. The worst and the 99th percentile are printed per port, for all
+       reads and for the held ones, with the most held reads of all ports valid
+       in any 40 cycles
+     - At most 40 cycles, an accepted load at most 0.02 below the offered
+       load, at least half of the reads of every port held
+   * - ``top_latency_held_burst``
+     - The same with the first reads of a period on all four ports held until
+       40 cycles after the period ends, so that they leave the memory back to
+       back and the held reads of all ports are released together
+     - As for ``top_latency_held``
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods

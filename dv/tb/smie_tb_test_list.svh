@@ -124,6 +124,16 @@ class smie_tests;
         smie_refusal_flood_release_test t = new(name);
         return t;
       end
+      "top_latency_held": begin
+        smie_latency_held_test t = new(name);
+        return t;
+      end
+      "top_latency_held_burst": begin
+        smie_latency_held_test t = new(name);
+        t.together   = 1'b1;
+        t.head_delay = 40;
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;

@@ -1067,3 +1067,123 @@ class smie_write_cap_b_test extends smie_order_test;
     finish();
   endtask
 endclass
+
+// Every port reads in same-ID chains at 90% load, and the memory returns the first read of each
+// chain late, so that its successors are verified before it and wait in the read verifier. The
+// load is cut into periods that start together on all four ports, and the reads of a period take
+// the IDs in turn. With together set, the first reads of a period on all four ports are held until
+// one cycle and then leave the memory back to back.
+class smie_latency_held_test extends smie_latency_test;
+  int slots      [4] = '{9, 18, 27, 36};
+  int ids            = 4;
+  int period         = 128;
+  int periods        = 60;
+  int permille       = 225;
+  int head_delay     = 80;
+  bit together;
+  int placed     [4];
+  int heads      [4];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // A memory latency of 10 cycles keeps the 32 read trackers of each port from running out at 90%
+  // load while the chains wait for their late first reads.
+  task setup();
+    env.ddr.read_latency = 10;
+    env.ddr.write_latency = 10;
+    env.ddr.jitter = 0;
+    env.ddr.out_of_order = 1'b1;
+    back_pressure(100, 100);
+    for (int p = 0; p < 4; p++) begin
+      env.port_weight(p, 1);
+      env.setup_slot(slots[p], p, 1, 255, 255);
+      back_wide(slots[p]);
+    end
+  endtask
+
+  // a first read is due head_delay cycles after its memory latency, or with together set
+  // head_delay cycles after the end of its period
+  function void schedule(longint base);
+    for (int p = 0; p < 4; p++)
+      for (int n = 0; n < periods; n++) begin
+        int count = 0;
+        longint start = base + longint'(n * period);
+        for (int c = 0; c < period; c++)
+          if ($urandom_range(999) < permille) begin
+            smie_line_addr_t line = wide_line(slots[p]);
+            smie_axi_item item = env.read(p, slots[p], line, count % ids);
+            item.not_before = start + longint'(c);
+            if (count < ids) begin
+              if (together) env.ddr.hold_until[line] = start + longint'(period + head_delay);
+              else env.ddr.hold_read(line, env.ddr.read_latency + head_delay);
+              heads[p]++;
+            end
+            count++;
+            placed[p]++;
+          end
+      end
+  endfunction
+
+  function longint percentile(longint values[$], int percent);
+    values.sort();
+    return values[(values.size() * percent + 99) / 100 - 1];
+  endfunction
+
+  // A read counts as held when its predecessor was answered more than the unloaded 24 cycles
+  // after the read's own line was offered, so that it waited verified for the predecessor.
+  function void port_figures(string label);
+    longint held_valid[$];
+    int peak = 0;
+    for (int p = 0; p < 4; p++) begin
+      longint added[$];
+      longint held_added[$];
+      foreach (env.sb.timings[i])
+        if (env.sb.timings[i].port == p) begin
+          smie_sb_timing timing = env.sb.timings[i];
+          added.push_back(timing.added());
+          if (timing.turn > timing.offer + 25) begin
+            held_added.push_back(timing.added());
+            held_valid.push_back(timing.valid);
+          end
+        end
+      if (added.size() == 0) begin
+        env.error($sformatf("%s: no reads of port %0d measured", label, p));
+        continue;
+      end
+      $display("%s: %s, port %0d placed %0d reads with %0d late first reads, %0d measured, added latency worst %0d cycles, 99th percentile %0d",
+               name, label, p, placed[p], heads[p], added.size(), percentile(added, 100),
+               percentile(added, 99));
+      if (held_added.size() > 0)
+        $display("%s: %s, port %0d, %0d reads held for their predecessor, added latency worst %0d cycles, 99th percentile %0d",
+                 name, label, p, held_added.size(), percentile(held_added, 100),
+                 percentile(held_added, 99));
+      if (held_added.size() * 2 < added.size())
+        env.error($sformatf("%s: port %0d held %0d of %0d reads for their predecessor, fewer than half",
+                            label, p, held_added.size(), added.size()));
+    end
+
+    held_valid.sort();
+    for (int i = 0, j = 0; i < held_valid.size(); i++) begin
+      while (held_valid[i] - held_valid[j] >= 40) j++;
+      if (i - j + 1 > peak) peak = i - j + 1;
+    end
+    $display("%s: %s, at most %0d held reads valid upstream in any 40 cycles, all ports together",
+             name, label, peak);
+  endfunction
+
+  task run();
+    longint base;
+    string label = together ? "first reads held together" : "late first reads";
+    setup();
+    env.wait_idle();
+    start_load();
+    base = env.ctl.cycle + 4;
+    schedule(base);
+    env.wait_idle();
+    end_load(label, real'(placed.sum()) / real'(period * periods));
+    port_figures(label);
+    finish();
+  endtask
+endclass
