@@ -56,9 +56,9 @@ Units
      - Write data buffer, write-tag queue, partial-write merge, merge queue,
        downstream write queue, B for writes
    * - Read verifier
-     - ``smie_rverify``
-     - Shared response buffer and its grant, release pick and release register
-       of each port, bypass register, poison, fault filing
+     - ``smie_rverify``, ``smie_rverify_pick``
+     - Response buffer banks and their grants, release pick and release
+       register of each port, bypass register, poison, fault filing
    * - Downstream port
      - ``smie_dnport``
      - AXI4 master. AR queue, read and write limits, R slice, AW and W issue, B
@@ -787,10 +787,11 @@ tags take at most every other input cycle. Once verified, a line that is first
 in ID order leaves through the bypass while its port has room and holds no entry
 with the first mark, and it is not held by the other ports, by lines that waited
 for their predecessors or by refusals (see `Read verifier`_). Lines that waited
-for a predecessor are read from the response buffer, which serves one of the
-four ports per cycle, and their count starts only at the release of that
-predecessor. The budget at 90% load is 40 cycles, and the latency run measures
-it. Both budgets apply while the master of the port keeps RREADY high and no
+for a predecessor are read from the response buffer bank of their port pair,
+which serves one of its two ports per cycle, and their count starts only at the
+release of that predecessor. The budget at 90% load is 40 cycles. The latency
+runs measure it, because the bound of the read verifier on a line that waited
+for its predecessor is higher. Both budgets apply while the master of the port keeps RREADY high and no
 burst answer of the port is active, because no other response of the port may
 come between the beats of a burst.
 
@@ -829,104 +830,124 @@ Its response is OKAY with poison 0 when the tag is equal, the generation current
 and there was no downstream error, and SLVERR otherwise, with poison set when
 the tag or the generation failed. A refused read from g1 writes only the flags
 and the slot of its entry (ready, refused, SLVERR, poison 0, not counted) and no
-word of the buffer, so the fresh line is the only writer of the buffer. Faults
-of all MAC output kinds are filed from here (READ, PWRITE, SCRUB, DN_READ), and
-the downstream port files DN_WRITE.
+word of the buffer, so the fresh line is the only writer of the response buffer.
+Faults of all MAC output kinds are filed from here (READ, PWRITE, SCRUB,
+DN_READ), and the downstream port files DN_WRITE.
 
-The four ports share one response buffer of 128 lines, indexed by {port, read
-tracker}, with one write and one read per cycle. Each port has its own release
-pick and its own release register, so every port can release a response in the
-same cycle. Of the responses released in one cycle, at most one is read from the
-buffer and at most one is the fresh line, and the others are refusals, which
-carry no data. An entry is eligible when it is ready, its tracker is first in ID
-order (``ingress_rverify_order_ok``) and its port has room
-(``ingress_rverify_room``). The fresh line is eligible at its port under the
-same two conditions. The R output buffer of each ingress holds four beats, and
-room is high while its registered count is at most two and no burst answer of
-the port is active. The two free places take the response in the release
-register and the one picked in the current cycle, because the ingress pushes the
-release register into the buffer without a ready. A burst answer becomes active
-in the cycle after the ingress takes it, which it does only once the burst is
-first in its ID order, and ends with the cycle in which its last beat enters the
-buffer. A burst that waits for an earlier read of its ID therefore does not hold
-that read back.
+The response buffer has two banks of 64 lines, one for ports 0 and 1 and one
+for ports 2 and 3. A bank is indexed by {low port bit, read tracker} and has one
+write and one read per cycle, and the fresh line is written to the bank of its
+port. Each port has its own release pick and its own release register, so every
+port can release a response in the same cycle. Of the responses released in one
+cycle, at most one per bank is read from the buffer and at most one is the fresh
+line, and the others are refusals, which carry no data. An entry is eligible
+when it is ready, its tracker is first in ID order
+(``ingress_rverify_order_ok``) and its port has room (``ingress_rverify_room``).
+The fresh line is eligible at its port under the same two conditions. The R
+output buffer of each ingress holds four beats, and room is high while its
+registered count is at most two and no burst answer of the port is active. The
+two free places take the response in the release register and the one picked in
+the current cycle, because the ingress pushes the release register into the
+buffer without a ready. A burst answer becomes active in the cycle after the
+ingress takes it, which it does only once the burst is first in its ID order,
+and ends with the cycle in which its last beat enters the buffer. A burst that
+waits for an earlier read of its ID therefore does not hold that read back.
 
 Every entry carries a first mark, which is set when a verified line is written
 to it while its tracker is first in ID order. Such a line lost the pick for want
-of room, or to entries with the first mark that a cycle without room left
-behind. A refused read is written without the mark. In every cycle each port
-takes the highest-ranked eligible candidate below as its own pick.
+of room, or because its port read the buffer in that cycle. A refused read is
+written without the mark. In every cycle each port first makes its own pick, the
+highest-ranked eligible candidate below.
 
 ====  ===================================================================
 Rank  Candidate
 ====  ===================================================================
-1     Verified entry with the first mark
+1     Verified entry, while an entry with the first mark is eligible
 2     Fresh line
-3     Verified entry without the first mark
+3     Verified entry
 4     Refused entry
 ====  ===================================================================
 
-Within ranks 1, 3 and 4 the entries of a port take turns by tracker. Each of
-these ranks keeps its own turn at each port, and its candidate is the first
-eligible entry of the rank at or after the tracker that follows the last entry
-of the rank picked at the port.
+The mark decides only whether the port reads the buffer ahead of its fresh
+line. The verified entry read is the same at ranks 1 and 3: one turn per port
+takes the first eligible verified entry, with or without the mark, at or after
+the tracker that follows the last verified entry read at the port. Refused
+entries take a turn of their own in the same way.
 
-A port whose own pick is of rank 1 or 3 asks for the buffer. The buffer goes to
-the asking port that was granted it least recently, and the granted port then
-goes last in this order (``rbuf_order_q``, six precedence bits, lower port first
-after reset). A port that asks and is not granted picks its fresh line when that
-is eligible, and otherwise the candidate of rank 4, if any. The grant ignores
-the ranks, so that the wait of a port for the buffer depends on the number of
-ports and not on the way their masters take responses.
+A port whose own pick is of rank 1 or 3 asks for the bank of its port pair. A
+bank grants one asking port per cycle, and when both of its ports ask it grants
+the one that was not granted last (``rbuf_last_odd_q``, the even port first
+after reset). The final pick of a granted port is its verified entry. A port
+that asks and is not granted takes its fresh line when that is eligible, and
+otherwise its refused entry, if any, and a port that does not ask keeps its own
+pick. The grant ignores the ranks, so that the wait of a port for its bank
+depends on the other port of the bank and not on the way the masters take
+responses.
 
-A fresh line that is not picked is written to its entry in the same cycle. A
-picked entry is cleared, and the entry of the granted port is read from the
-buffer. The pick of cycle t is in the release register of the port in cycle
-t + 1 (``rverify_ingress_r_valid[p]`` and ``rverify_ingress_r[p]``). Its data
-comes from the bypass data register for a fresh line and from the buffer read
-data for a buffered entry, and it is zero for a refusal. The four release
-registers share the bypass data register and the buffer read data, because in
-one cycle at most one port picks the fresh line and at most one port reads the
-buffer.
+Only the final pick clears an entry, moves a turn and enters the release
+register. A fresh line that is not the final pick of its port is written to its
+entry in the same cycle, and the entry of a granted port is read from its bank.
+The final pick of cycle t is in the release register of the port in cycle t + 1
+(``rverify_ingress_r_valid[p]`` and ``rverify_ingress_r[p]``). Its data comes
+from the bypass data register for a fresh line and from the read data of the
+port's bank for a buffered entry, and it is zero for a refusal. The four release
+registers share the bypass data register, and the two ports of a bank share its
+read data, because in one cycle at most one port takes the fresh line and at
+most one port of a bank reads it.
 
 The ranks follow from the way the read latency is counted (see `Read latency`_).
 A verified line that is first in ID order at the MAC output is already counted,
 so every cycle it waits here adds to its figure. While the master takes every R
 beat of a port and no burst answer of the port is active, the R output buffer
-holds at most one beat and room stays high. No line of the port is then written
-with the first mark, and once the entries with the mark are gone, a line that is
-first in ID order is the highest candidate of its port and leaves the read
-verifier in the cycle after it leaves the MAC, without the buffer. An entry with
-the first mark makes its port ask for the buffer in every cycle in which it is
-eligible. It waits for at most 31 other such entries of its port, which go ahead
-in turn, and its port is passed over at most three times before each of its
-grants, so while its port has room the entry is picked at most 127 cycles after
-it becomes eligible.
+holds at most one beat and room stays high. A port without marked entries then
+does not ask while its fresh line is eligible, so a line that is first in ID
+order leaves the read verifier in the cycle after it leaves the MAC, without the
+buffer.
+
+Marked entries are left by cycles without room, such as an RREADY-low stretch or
+a burst answer. A port that holds one asks in every cycle and is granted at
+least in every other cycle. A line of the port that is first in ID order and
+arrives in one of its grant cycles is written with the mark, although the port
+has room. The number of marked entries therefore falls only at grants that read
+a marked entry while no line of the port arrives, and it can stay up for as
+long as lines keep arriving in grant cycles. Each marked entry is picked at most
+63 cycles after it becomes eligible, because at most 31 other verified entries
+of its port go ahead of it in turn and the other port of the bank is granted at
+most once between two grants of its port. After a stretch without room, a line
+that is first in ID order is therefore picked at most 63 cycles after room
+returns, and a line that arrives later at most 64 cycles after it leaves the
+MAC.
 
 A verified line that waited for a same-ID predecessor is counted from the
 release of that predecessor. It is eligible two cycles after the pick of its
 predecessor, in the cycle in which the predecessor is valid on the R channel.
-While its port has room and holds no entry with the first mark, the entry waits
-only in cycles of three kinds. In at most 31 of them its port reads another
-entry of rank 3 from the buffer, because these go ahead in turn. In at most 96
-its port asks for the buffer and another port is granted, which happens at most
-three times before each of the 32 grants to its port. In the others its port
-picks a fresh line.
-A verified tracker released here can come back only after its next read has
+While its port has room, every cycle of its wait is of one of three kinds. In at
+most 31 of them its port reads another verified entry, because these go ahead
+in turn. In at most 32 its port asks and the other port of the bank is granted,
+because that happens at most once before each grant to the port, the grant that
+reads the entry included. In the others its port takes its fresh line. A
+verified tracker released here can come back only after its next read has
 passed the request path, the memory and the MAC, which takes more than 45
-cycles, so a port picks at most 31 fresh lines of other trackers in any 46
-cycles. A wait of W cycles is therefore at most 127 + 31 x ceil(W / 46), so the
-entry is picked at most 437 cycles after it becomes eligible and is valid
-on the R channel at most 439 cycles after its predecessor. The bound lets every
-other entry of the four ports be read from the buffer first and is far above the
-budget of 40 cycles, so the budget at 90% load is checked by the latency runs
-and does not follow from it.
+cycles, so a port releases at most 31 verified lines of other trackers, read or
+fresh, in any 46 cycles. A wait of W cycles is therefore at most
+31 x ceil(W / 46) + 32, so the entry is picked at most 187 cycles after it
+becomes eligible and is valid on the R channel at most 189 cycles after its
+predecessor.
 
-Turns, and not the lowest tracker first, are needed for both bounds because a
-port is not granted the buffer in every cycle. A lower tracker that leaves
-through the buffer can come back as a fresh line, be written to its entry again
-and pass a higher entry a second time, which the turn prevents until the higher
-entry has been picked.
+The bound is far above the budget of 40 cycles, so the budget at 90% load rests
+on the latency runs and does not follow from the bound. In the unit test
+``read_pair_latency`` every port has 14 read pairs on one ID each, the memory
+returns the second line of every pair first, and the first lines reach the MAC
+output at 0.9 lines per cycle, those of port 0 first. The last second line of
+port 0 is counted 17 cycles.
+
+Turns, and not the lowest tracker first, are needed for these bounds because a
+port is not granted its bank in every cycle. A lower tracker that leaves through
+the buffer can come back as a fresh line, be written to its entry again and pass
+a higher entry a second time, which the turn prevents until the higher entry has
+been picked. One turn serves both marks, because a port whose lines keep
+arriving in its grant cycles never runs out of marked entries, and an entry
+without the mark would then never be read.
 
 A refused read passes neither the memory nor the MAC, and its tracker can come
 back 14 cycles after its release. Refusals therefore go last, so that they never
@@ -934,15 +955,15 @@ hold back a verified line, and take turns by tracker, so that they cannot hold
 back each other. A refusal carries no latency requirement, and only its same-ID
 successors wait for it, which are counted from its release. A port with an
 eligible refusal releases a response in every cycle, because a port that is not
-granted the buffer falls back to its fresh line or its refusal. The refusal is
-passed by at most 31 other refusals, and a port picks at most 31 verified lines
-in any 46 cycles, so while its port has room a refusal is picked at most 124
-cycles after it becomes eligible.
+granted falls back to its fresh line or its refusal. The refusal is passed by at
+most 31 other refusals, and a port releases at most 31 verified lines in any 46
+cycles, so while its port has room a refusal is picked at most 124 cycles after
+it becomes eligible.
 
 Reset clears the ready flags, first marks and entry flags, the release
-registers, the three turns of each port, the buffer order and the fault output.
-The response buffer and the bypass data register are not reset, because they
-are read only for a ready entry or a valid release.
+registers, the two turns of each port, the grant state of each bank and the
+fault output. The buffer banks and the bypass data register are not reset,
+because they are read only for a ready entry or a valid release.
 
 Downstream port
 ~~~~~~~~~~~~~~~
@@ -1479,10 +1500,10 @@ layout and carry behavioural models for simulation.
      - 256 x 46
      - 1R1W
      - ``fakeregfile_128x64`` x 2
-   * - Read response buffer
-     - 128 x 512
+   * - Read response buffer, one bank per port pair
+     - 2 x 64 x 512
      - 1R1W
-     - ``fakeregfile_128x64`` x 8
+     - ``fakeregfile_64x64`` x 8 per bank
    * - Fault queues, one bank per filing port
      - 2 x 128 x 50
      - 1R1W
@@ -1503,7 +1524,7 @@ the wrapper holds the last word read.
 
 No unit relies on the answer. The two queues built on ``smie_ram_1r1w`` in the
 write path read only entries counted in an earlier cycle, and the tweak RAM,
-write buffer, read response buffer, write context and fault queues read an
+write buffer, read response banks, write context and fault queues read an
 entry only in a cycle after the one that wrote it. The behavioural model returns
 the old word. The bound checker ``smie_ram_1r1w_chk`` asserts on every instance
 that no cycle out of reset reads the address it writes, and no top-level test of

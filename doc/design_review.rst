@@ -30,7 +30,10 @@ its RTL was written. Rows 77 to 84 come from the review of the per-port release
 of the read verifier, made on the design text before its RTL was finalized.
 Rows 85 to 95 come from the review of the arbiter's cap return (the answers of
 the cycle in the cap check, the refill of capped sources and late candidates
-first), made on the design text after its first RTL.
+first), made on the design text after its first RTL. Rows 96 to 100 come from
+the review of one response buffer shared by the four ports of the read
+verifier, made on the design text. Its fix, a buffer in two banks, one per port
+pair, was built.
 The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -914,3 +917,60 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - Documentation
      - Corrected in ``doc/design.rst``
      - Documentation only
+   * - 96
+     - With one buffer read per cycle for the four ports, a line that waited
+       for its predecessor waits for the buffered reads of every port. Every
+       port has 14 read pairs of one ID each, the memory returns the second
+       line of every pair first, and the first lines reach the MAC output at
+       0.9 lines per cycle, those of port 0 first. The last second line of
+       port 0 is then counted 43 cycles, against the budget of 40 at 90% load,
+       and 49 with 16 pairs
+     - Major
+     - The buffer has two banks of 64 x 512, one per port pair (16
+       ``fakeregfile_64x64``), and each bank grants one read per cycle to its
+       two ports in turn. The case measures 17 cycles. A line that waited for
+       its predecessor is picked at most 187 cycles after it becomes eligible,
+       above the budget, so the budget at 90% load rests on the latency runs
+     - ``read_pair_latency`` in ``make test-wrv``, ``top_latency``,
+       ``top_latency_mixed``, ``top_latency_reorder``
+   * - 97
+     - A port that held an entry with the first mark read such an entry at
+       every grant, and a line of the port that arrived in a grant cycle was
+       written with the mark. With a line of the granted port at the MAC output
+       in every cycle, no port ever ran out of marks, so an eligible entry
+       without the mark, its successors and a key-load drain of its slot
+       waited for as long as the pattern lasted
+     - Major
+     - One turn per port over the verified entries, with and without the mark,
+       chooses the entry read at a grant, and the mark decides only whether the
+       port reads the buffer ahead of its fresh line. A marked entry is picked
+       within 63 cycles of becoming eligible and an unmarked one within 187
+     - ``read_marked_turn`` in ``make test-wrv``, ``a_verified_in_turn``,
+       ``a_eligible_wait_bound``
+   * - 98
+     - The text said that no line of a port with room is written with the
+       first mark. A line that is first in ID order and arrives in a grant
+       cycle of its port is written with it, so the marks of a port fall only
+       at grants without a line of the port
+     - Minor
+     - The text says so, and a line that is first in ID order is picked at
+       most 63 cycles after room returns when it arrived during an
+       ``RREADY``-low stretch or a burst answer, and at most 64 cycles after it
+       leaves the MAC when it arrives later
+     - ``read_release_classes`` in ``make test-wrv``, ``a_eligible_wait_bound``
+   * - 99
+     - The held-line bound W <= 127 + 31 x ceil(W / 46) gives 406 cycles to
+       the pick and 408 to the R channel, not 437 and 439
+     - Documentation
+     - Derived again for two banks as W <= 31 x ceil(W / 46) + 32, which gives
+       187 and 189
+     - ``a_eligible_wait_bound``
+   * - 100
+     - "Pick" named both the choice of a port and the choice after the grant,
+       although only the second may clear an entry and move a turn, and
+       ``README.md`` still described four per-port buffers
+     - Documentation
+     - The text names the own pick and the final pick once and says that only
+       the final pick clears an entry, moves a turn and enters the release
+       register. ``README.md`` describes the two banks
+     - ``a_read_at_grant``, ``a_verified_in_turn``, ``a_refusal_in_turn``

@@ -51,8 +51,8 @@ SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 SYN_UTIL_optable_wake = 20
 SYN_UTIL_search_ctrl = 20
 
-# The read verifier's 32 and the write path's 29 register file macros, with their 512-bit buses,
-# congest global routing at the default utilization.
+# The register file macros of the write path (29) and the read verifier (16) have 512-bit buses,
+# and those of the write path congest global routing at the default utilization.
 SYN_UTIL_smie_rverify = 25
 SYN_UTIL_smie_wpath = 25
 

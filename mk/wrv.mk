@@ -2,7 +2,7 @@
 WRV_BUILD := $(BUILD)/wrv
 WRV_RTL := rtl/smie_pkg.sv rtl/smie_fifo.sv rtl/smie_ram_1r1w.sv rtl/smie_ingress_lowest.sv \
   rtl/smie_ingress_rr.sv rtl/smie_wpath_lineq.sv \
-  rtl/smie_wpath.sv rtl/smie_rverify.sv rtl/smie_faultq.sv
+  rtl/smie_wpath.sv rtl/smie_rverify_pick.sv rtl/smie_rverify.sv rtl/smie_faultq.sv
 WRV_CHK := rtl/chk/smie_wpath_chk.sv rtl/chk/smie_rverify_chk.sv rtl/chk/smie_faultq_chk.sv \
   rtl/chk/smie_wpath_bind.sv rtl/chk/smie_rverify_bind.sv rtl/chk/smie_faultq_bind.sv
 WRV_TB := dv/unit/wrv/smie_wrv_tb.sv

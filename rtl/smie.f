@@ -30,6 +30,7 @@ rtl/smie_arb_source.sv
 rtl/smie_arb.sv
 rtl/smie_wpath_lineq.sv
 rtl/smie_wpath.sv
+rtl/smie_rverify_pick.sv
 rtl/smie_rverify.sv
 rtl/smie_faultq.sv
 rtl/smie_maint.sv

@@ -79,92 +79,80 @@ module smie_rverify
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_first_q;
   entry_meta_t [NUM_PORTS-1:0][NUM_RD_TRK-1:0] entry_meta_q;
 
-  // release candidates of each port
-  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_eligible;
+  // pick of each port
   logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_entry_refused;
-  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_first_eligible;
-  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_held_eligible;
-  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_refuse_eligible;
-  logic        [NUM_PORTS-1:0][NUM_RD_TRK-1:0] rel_class_eligible;
-  logic        [NUM_PORTS-1:0]                 rel_port_has_first;
-  logic        [NUM_PORTS-1:0]                 rel_port_has_held;
-  logic        [NUM_PORTS-1:0]                 rel_port_has_refuse;
-  logic        [NUM_PORTS-1:0]                 rel_port_bypass;
-  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_class_trk;
-  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_port_refuse_trk;
+  logic        [NUM_PORTS-1:0]                 rel_fresh_valid;
+  logic        [NUM_PORTS-1:0]                 rel_rbuf_ask;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_rbuf_trk;
+  logic        [NUM_PORTS-1:0]                 rel_rbuf_grant;
+  logic        [NUM_PORTS-1:0]                 rel_pick_valid;
+  logic        [NUM_PORTS-1:0]                 rel_pick_read;
+  logic        [NUM_PORTS-1:0]                 rel_pick_bypass;
+  logic        [NUM_PORTS-1:0]                 rel_pick_refuse;
+  logic        [NUM_PORTS-1:0][  RD_TRK_W-1:0] rel_pick_trk;
+  entry_meta_t [NUM_PORTS-1:0]                 rel_pick_meta;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned trk = 0; trk < NUM_RD_TRK; trk++) begin
         rel_entry_refused[port][trk] = entry_meta_q[port][trk].no_data;
       end
-      rel_entry_eligible[port] = entry_ready_q[port] & ingress_rverify_order_ok[port]
-          & {NUM_RD_TRK{ingress_rverify_room[port]}};
-      rel_first_eligible[port] = rel_entry_eligible[port] & entry_first_q[port];
-      rel_held_eligible[port] = rel_entry_eligible[port] & ~entry_first_q[port]
-          & ~rel_entry_refused[port];
-      rel_refuse_eligible[port] = rel_entry_eligible[port] & rel_entry_refused[port];
-      rel_port_has_first[port] = |rel_first_eligible[port];
-      rel_port_has_held[port] = |rel_held_eligible[port];
-      rel_class_eligible[port] = rel_port_has_first[port]
-          ? rel_first_eligible[port]
-          : rel_held_eligible[port];
-      rel_port_bypass[port] = mac_out_read_s0 && mac_out_port_s0 == PORT_W'(port)
-          && ingress_rverify_order_ok[port][mac_out_trk_s0] && ingress_rverify_room[port];
+      rel_fresh_valid[port] = mac_out_read_s0 && mac_out_port_s0 == PORT_W'(port);
     end
   end
 
-  // lowest eligible tracker of the leading verified class
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rel_port_class_trk[port] = '0;
-      for (int trk = NUM_RD_TRK - 1; trk >= 0; trk--) begin
-        if (rel_class_eligible[port][trk]) begin
-          rel_port_class_trk[port] = RD_TRK_W'(trk);
-        end
-      end
-    end
-  end
-
-  // Lines that were first in ID order when verified go ahead of the fresh line, which goes ahead
-  // of lines that waited for a predecessor. Refusals come last and take turns by tracker, because a
-  // refused tracker can come back 14 cycles after its release and would hold back higher trackers.
-  logic        [NUM_PORTS-1:0]               rel_pick_valid;
-  logic        [NUM_PORTS-1:0]               rel_pick_entry;
-  logic        [NUM_PORTS-1:0]               rel_pick_bypass;
-  logic        [NUM_PORTS-1:0]               rel_pick_refuse;
-  logic        [NUM_PORTS-1:0][RD_TRK_W-1:0] rel_pick_trk;
-  logic        [NUM_PORTS-1:0][RD_TRK_W-1:0] rel_pick_entry_trk;
-  entry_meta_t [NUM_PORTS-1:0]               rel_pick_meta;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_refuse_turn
-    smie_ingress_rr #(
-        .NUM(NUM_RD_TRK)
-    ) u_refuse_rr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (rel_refuse_eligible[port]),
-        .advance    (rel_pick_refuse[port]),
-        .grant_valid(rel_port_has_refuse[port]),
-        .grant_idx  (rel_port_refuse_trk[port])
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pick
+    smie_rverify_pick u_pick (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .entry_ready  (entry_ready_q[port]),
+        .entry_first  (entry_first_q[port]),
+        .entry_refused(rel_entry_refused[port]),
+        .order_ok     (ingress_rverify_order_ok[port]),
+        .room         (ingress_rverify_room[port]),
+        .fresh_valid  (rel_fresh_valid[port]),
+        .fresh_trk    (mac_out_trk_s0),
+        .rbuf_ask     (rel_rbuf_ask[port]),
+        .rbuf_trk     (rel_rbuf_trk[port]),
+        .rbuf_grant   (rel_rbuf_grant[port]),
+        .pick_valid   (rel_pick_valid[port]),
+        .pick_read    (rel_pick_read[port]),
+        .pick_bypass  (rel_pick_bypass[port]),
+        .pick_refuse  (rel_pick_refuse[port]),
+        .pick_trk     (rel_pick_trk[port])
     );
   end
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rel_pick_entry[port] = rel_port_has_first[port] || (!rel_port_bypass[port]
-          && (rel_port_has_held[port] || rel_port_has_refuse[port]));
-      rel_pick_bypass[port] = rel_port_bypass[port] && !rel_port_has_first[port];
-      rel_pick_refuse[port] = !rel_port_has_first[port] && !rel_port_bypass[port]
-          && !rel_port_has_held[port] && rel_port_has_refuse[port];
-      rel_pick_valid[port] = rel_pick_entry[port] || rel_pick_bypass[port];
-      rel_pick_entry_trk[port] = rel_pick_refuse[port]
-          ? rel_port_refuse_trk[port]
-          : rel_port_class_trk[port];
-      rel_pick_trk[port] = rel_pick_entry[port] ? rel_pick_entry_trk[port] : mac_out_trk_s0;
       rel_pick_meta[port] = rel_pick_bypass[port]
           ? mac_out_meta_s0
-          : entry_meta_q[port][rel_pick_entry_trk[port]];
+          : entry_meta_q[port][rel_pick_trk[port]];
+    end
+  end
+
+  // buffer grant of each bank, the two ports in turn when both ask
+  logic [RBUF_BANKS-1:0] rbuf_last_odd_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < RBUF_BANKS; bank++) begin
+      rel_rbuf_grant[2*bank] = rel_rbuf_ask[2*bank]
+          && (!rel_rbuf_ask[2*bank+1] || rbuf_last_odd_q[bank]);
+      rel_rbuf_grant[2*bank+1] = rel_rbuf_ask[2*bank+1]
+          && (!rel_rbuf_ask[2*bank] || !rbuf_last_odd_q[bank]);
+    end
+  end
+
+  // the even port of each bank goes first after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rbuf_last_odd_q <= '1;
+    end else begin
+      for (int unsigned bank = 0; bank < RBUF_BANKS; bank++) begin
+        if (rel_rbuf_ask[2*bank] || rel_rbuf_ask[2*bank+1]) begin
+          rbuf_last_odd_q[bank] <= rel_rbuf_grant[2*bank+1];
+        end
+      end
     end
   end
 
@@ -172,7 +160,7 @@ module smie_rverify
   logic mac_out_store_s0;
   logic mac_out_first_s0;
 
-  assign mac_out_store_s0 = mac_out_read_s0 && !rel_pick_bypass[mac_out_port_s0];
+  assign mac_out_store_s0 = mac_out_read_s0 && !(|rel_pick_bypass);
   assign mac_out_first_s0 = ingress_rverify_order_ok[mac_out_port_s0][mac_out_trk_s0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +168,7 @@ module smie_rverify
       entry_ready_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (rel_pick_entry[port]) begin
+        if (rel_pick_read[port] || rel_pick_refuse[port]) begin
           entry_ready_q[port][rel_pick_trk[port]] <= 1'b0;
         end
       end
@@ -209,7 +197,41 @@ module smie_rverify
     end
   end
 
-  // response buffer and release register of each port
+  // response buffer banks, one per port pair, indexed by {odd port, tracker}
+  logic [     RBUF_BANKS-1:0]                      rbuf_wr_en;
+  logic [RBUF_BANK_IDX_W-1:0]                      rbuf_wr_idx;
+  logic [     RBUF_BANKS-1:0]                      rbuf_rd_en;
+  logic [     RBUF_BANKS-1:0][RBUF_BANK_IDX_W-1:0] rbuf_rd_idx;
+  logic [     RBUF_BANKS-1:0][         DATA_W-1:0] rbuf_rd_data_s1;
+
+  assign rbuf_wr_idx = {mac_out_port_s0[0], mac_out_trk_s0};
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < RBUF_BANKS; bank++) begin
+      rbuf_wr_en[bank] = mac_out_store_s0 && (mac_out_port_s0 >> 1) == PORT_W'(bank);
+      rbuf_rd_en[bank] = rel_rbuf_grant[2*bank] || rel_rbuf_grant[2*bank+1];
+      rbuf_rd_idx[bank] = rel_rbuf_grant[2*bank+1]
+          ? {1'b1, rel_rbuf_trk[2*bank+1]}
+          : {1'b0, rel_rbuf_trk[2*bank]};
+    end
+  end
+
+  for (genvar bank = 0; bank < RBUF_BANKS; bank++) begin : g_bank
+    smie_ram_1r1w #(
+        .DEPTH(RBUF_BANK_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_rbuf (
+        .clk    (clk),
+        .wr_en  (rbuf_wr_en[bank]),
+        .wr_addr(rbuf_wr_idx),
+        .wr_data(mac_out.data),
+        .rd_en  (rbuf_rd_en[bank]),
+        .rd_addr(rbuf_rd_idx[bank]),
+        .rd_data(rbuf_rd_data_s1[bank])
+    );
+  end
+
+  // release register of each port
   logic [DATA_W-1:0] rel_bypass_data_s1_q;
 
   always_ff @(posedge clk) begin
@@ -219,25 +241,10 @@ module smie_rverify
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic        [  DATA_W-1:0] rbuf_rd_data_s1;
     logic                       rel_bypass_s1_q;
     logic        [RD_TRK_W-1:0] rel_trk_s1_q;
     entry_meta_t                rel_meta_s1_q;
 
-    smie_ram_1r1w #(
-        .DEPTH(NUM_RD_TRK),
-        .WIDTH(DATA_W)
-    ) u_rbuf (
-        .clk    (clk),
-        .wr_en  (mac_out_store_s0 && mac_out_port_s0 == PORT_W'(port)),
-        .wr_addr(mac_out_trk_s0),
-        .wr_data(mac_out.data),
-        .rd_en  (rel_pick_entry[port]),
-        .rd_addr(rel_pick_trk[port]),
-        .rd_data(rbuf_rd_data_s1)
-    );
-
-    // the buffer read data stands in for the register on a buffered release
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rverify_ingress_r_valid[port] <= 1'b0;
@@ -254,6 +261,7 @@ module smie_rverify
       end
     end
 
+    // the bank read data stands in for the register on a buffered release
     always_comb begin
       rverify_ingress_r[port].trk     = rel_trk_s1_q;
       rverify_ingress_r[port].resp    = rel_meta_s1_q.resp;
@@ -265,7 +273,7 @@ module smie_rverify
       end else if (rel_meta_s1_q.no_data) begin
         rverify_ingress_r[port].data = '0;
       end else begin
-        rverify_ingress_r[port].data = rbuf_rd_data_s1;
+        rverify_ingress_r[port].data = rbuf_rd_data_s1[port/RBUF_BANK_PORTS];
       end
     end
   end

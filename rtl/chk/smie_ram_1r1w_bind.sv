@@ -44,47 +44,25 @@ bind smie_dnport smie_ram_1r1w_chk #(
 );
 
 bind smie_rverify smie_ram_1r1w_chk #(
-    .ADDR_W(RD_TRK_W)
+    .ADDR_W(RBUF_BANK_IDX_W)
 ) u_rbuf0_chk (
     .clk    (clk),
     .rst_n  (rst_n),
-    .wr_en  (g_port[0].u_rbuf.wr_en),
-    .wr_addr(g_port[0].u_rbuf.wr_addr),
-    .rd_en  (g_port[0].u_rbuf.rd_en),
-    .rd_addr(g_port[0].u_rbuf.rd_addr)
+    .wr_en  (g_bank[0].u_rbuf.wr_en),
+    .wr_addr(g_bank[0].u_rbuf.wr_addr),
+    .rd_en  (g_bank[0].u_rbuf.rd_en),
+    .rd_addr(g_bank[0].u_rbuf.rd_addr)
 );
 
 bind smie_rverify smie_ram_1r1w_chk #(
-    .ADDR_W(RD_TRK_W)
+    .ADDR_W(RBUF_BANK_IDX_W)
 ) u_rbuf1_chk (
     .clk    (clk),
     .rst_n  (rst_n),
-    .wr_en  (g_port[1].u_rbuf.wr_en),
-    .wr_addr(g_port[1].u_rbuf.wr_addr),
-    .rd_en  (g_port[1].u_rbuf.rd_en),
-    .rd_addr(g_port[1].u_rbuf.rd_addr)
-);
-
-bind smie_rverify smie_ram_1r1w_chk #(
-    .ADDR_W(RD_TRK_W)
-) u_rbuf2_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .wr_en  (g_port[2].u_rbuf.wr_en),
-    .wr_addr(g_port[2].u_rbuf.wr_addr),
-    .rd_en  (g_port[2].u_rbuf.rd_en),
-    .rd_addr(g_port[2].u_rbuf.rd_addr)
-);
-
-bind smie_rverify smie_ram_1r1w_chk #(
-    .ADDR_W(RD_TRK_W)
-) u_rbuf3_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .wr_en  (g_port[3].u_rbuf.wr_en),
-    .wr_addr(g_port[3].u_rbuf.wr_addr),
-    .rd_en  (g_port[3].u_rbuf.rd_en),
-    .rd_addr(g_port[3].u_rbuf.rd_addr)
+    .wr_en  (g_bank[1].u_rbuf.wr_en),
+    .wr_addr(g_bank[1].u_rbuf.wr_addr),
+    .rd_en  (g_bank[1].u_rbuf.rd_en),
+    .rd_addr(g_bank[1].u_rbuf.rd_addr)
 );
 
 bind smie_faultq smie_ram_1r1w_chk #(

@@ -483,6 +483,8 @@ module smie_wrv_tb;
     if (selected == "all" || selected == "read_verdicts") test_read_verdicts();
     if (selected == "all" || selected == "refused_reads") test_refused_reads();
     if (selected == "all" || selected == "read_refusal_flood") test_read_refusal_flood();
+    if (selected == "all" || selected == "read_marked_turn") test_read_marked_turn();
+    if (selected == "all" || selected == "read_pair_latency") test_read_pair_latency();
     if (selected == "all" || selected == "read_random_release") test_read_random_release();
     if (selected == "all" || selected == "fault_filing") test_fault_filing();
     if (selected == "all" || selected == "faultq_two_filings") test_faultq_two_filings();

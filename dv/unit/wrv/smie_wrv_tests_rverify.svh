@@ -82,11 +82,13 @@ task automatic test_read_order_hold();
   end_test();
 endtask
 
-// every port releases in the same cycle, and the fresh line passes an entry that waited for order
+// each bank reads one entry per cycle, its ports in turn, while the fresh line leaves beside them
 task automatic test_read_parallel_release();
   smie_mac_out_t held[NUM_PORTS];
   smie_mac_out_t fresh;
-  int unsigned first_at;
+  int unsigned   expect_port [NUM_PORTS + 1];
+  int unsigned   expect_cycle[NUM_PORTS + 1];
+  int unsigned   first_at;
 
   start_test("read_parallel_release");
   reset_dut();
@@ -103,24 +105,28 @@ task automatic test_read_parallel_release();
   for (int p = 0; p < NUM_PORTS; p++) order_ok[p][2*p+1] = 1'b1;
   send_out(fresh);
   idle(4);
+
+  // port 1 takes its fresh line, so port 0 reads bank 0, and port 2 goes first in bank 1
+  expect_port  = '{0, 1, 2, 1, 3};
+  expect_cycle = '{0, 0, 0, 1, 1};
   check(seen_r.size() == NUM_PORTS + 1, $sformatf("%0d releases", seen_r.size()));
   if (seen_r.size() == NUM_PORTS + 1) begin
     first_at = seen_r[0].at;
-    for (int i = 0; i < NUM_PORTS; i++) begin
+    foreach (expect_port[i]) begin
       int unsigned p;
-      p = seen_r[i].port;
-      check(seen_r[i].at == first_at, $sformatf("release %0d in the first cycle", i));
-      check(rsp_matches(seen_r[i].rsp, p == 1 ? fresh : held[p]), $sformatf(
+      p = expect_port[i];
+      check(seen_r[i].port == p && seen_r[i].at == first_at + expect_cycle[i], $sformatf(
+            "release %0d on port %0d in cycle %0d", i, seen_r[i].port, seen_r[i].at - first_at));
+      check(rsp_matches(seen_r[i].rsp, (i == 1) ? fresh : held[p]), $sformatf(
             "release %0d of port %0d", i, p));
     end
-    check(seen_r[NUM_PORTS].at == first_at + 1 && seen_r[NUM_PORTS].port == 1 && rsp_matches(
-          seen_r[NUM_PORTS].rsp, held[1]), "held entry of port 1 after the fresh line");
   end
   end_test();
 endtask
 
-// entries that waited only for room leave first, lowest tracker first, then the fresh line, then
-// entries that waited for order
+// An entry marked while room was low makes the port read the buffer ahead of its fresh line. Entries
+// of both marks leave in one turn by tracker, and the fresh line of a grant cycle is marked and
+// waits for its turn.
 task automatic test_read_release_classes();
   localparam int unsigned PORT = 2;
   smie_mac_out_t room_low;
@@ -151,7 +157,7 @@ task automatic test_read_release_classes();
   order_ok[PORT][2] = 1'b1;
   send_out(fresh);
   idle(8);
-  expected = '{room_low, room_high, fresh, order_wait};
+  expected = '{order_wait, room_low, room_high, fresh};
   check(seen_r.size() == expected.size(), $sformatf("%0d releases", seen_r.size()));
   if (seen_r.size() == expected.size()) begin
     foreach (expected[i]) begin
@@ -248,9 +254,9 @@ task automatic test_read_refusal_flood();
   localparam int unsigned BACKLOG = 12;
   localparam int unsigned CYCLES = 400;
   localparam int unsigned OPEN_AT = 40;
-  // picked within 31 and 124 cycles of becoming eligible, one more to the release register and
+  // picked within 187 and 124 cycles of becoming eligible, one more to the release register and
   // one for the sampling of this loop
-  localparam int unsigned HELD_WAIT = 33;
+  localparam int unsigned HELD_WAIT = 189;
   localparam int unsigned REFUSAL_WAIT = 126;
   smie_mac_out_t held;
   smie_ctx_t     high;
@@ -359,6 +365,227 @@ task automatic test_read_refusal_flood();
   check(worst_wait <= REFUSAL_WAIT, $sformatf("flood refusal waited %0d cycles", worst_wait));
   check(refusals == flood_sent && flood_sent > CYCLES, $sformatf(
         "%0d of %0d flood refusals released", refusals, flood_sent));
+  end_test();
+endtask
+
+// Ports 0 and 1 hold two marked entries each, and port 0 an unmarked entry on tracker 31. Every
+// fresh line belongs to the port that bank 0 grants in its cycle, so it is marked and neither port
+// ever runs out of marks. The unmarked entry must still leave in its turn.
+task automatic test_read_marked_turn();
+  localparam int unsigned HELD_TRK = 31;
+  localparam int unsigned POOL_TRKS = 30;
+  localparam int unsigned RETURN_MIN = 46;
+  localparam int unsigned CYCLES = 400;
+  localparam int unsigned OPEN_AT = 20;
+  // the held-line bound, one more to the release register and one for the sampling of this loop
+  localparam int unsigned HELD_WAIT = 189;
+  smie_mac_out_t expect_out[2][NUM_RD_TRK];
+  bit            busy      [2][NUM_RD_TRK];
+  int unsigned   free_at   [2][NUM_RD_TRK];
+  int unsigned   next_trk  [2];
+  int unsigned   granted;
+  int unsigned   open_cycle;
+  int unsigned   held_at;
+  int unsigned   sent;
+  int unsigned   bypassed;
+  int unsigned   checked;
+  int unsigned   outstanding;
+
+  start_test("read_marked_turn");
+  reset_dut();
+  for (int p = 0; p < 2; p++) begin
+    next_trk[p] = 2;
+    for (int t = 0; t < NUM_RD_TRK; t++) begin
+      busy[p][t]    = 1'b0;
+      free_at[p][t] = 0;
+    end
+  end
+  open_cycle  = 0;
+  held_at     = 0;
+  sent        = 0;
+  bypassed    = 0;
+  checked     = 0;
+  outstanding = 0;
+
+  // held line and two marked entries per port, written while room is low
+  room[0] = 1'b0;
+  room[1] = 1'b0;
+  order_ok[0][HELD_TRK] = 1'b0;
+  tick();
+  expect_out[0][HELD_TRK] = make_out(make_ctx(OP_READ, 0, HELD_TRK, new_op(), 5, 0), random_line(),
+                                     1'b1, 1'b1, 1'b0, 1'b0);
+  busy[0][HELD_TRK] = 1'b1;
+  outstanding++;
+  send_out(expect_out[0][HELD_TRK]);
+  for (int p = 0; p < 2; p++) begin
+    for (int t = 0; t < 2; t++) begin
+      expect_out[p][t] = make_out(make_ctx(OP_READ, p, t, new_op(), 6, 0), random_line(), 1'b1,
+                                  1'b1, 1'b0, 1'b0);
+      busy[p][t] = 1'b1;
+      outstanding++;
+      send_out(expect_out[p][t]);
+    end
+  end
+  room[0] = 1'b1;
+  room[1] = 1'b1;
+
+  // both ports ask in every cycle, so bank 0 grants them in turn, port 0 first
+  granted = 0;
+  for (int c = 0; c < CYCLES + TIMEOUT; c++) begin
+    bit pattern;
+    pattern = (c < CYCLES);
+    if (!pattern && outstanding == 0) break;
+    if (c == OPEN_AT) begin
+      order_ok[0][HELD_TRK] = 1'b1;
+      open_cycle = cycle;
+    end
+
+    while (checked < seen_r.size()) begin
+      int unsigned p;
+      int unsigned trk;
+      p   = seen_r[checked].port;
+      trk = seen_r[checked].rsp.trk;
+      check(p < 2 && busy[p][trk], $sformatf("release of idle port %0d tracker %0d", p, trk));
+      if (p < 2 && busy[p][trk]) begin
+        check(rsp_matches(seen_r[checked].rsp, expect_out[p][trk]), $sformatf(
+              "port %0d tracker %0d", p, trk));
+        if (seen_r[checked].at == mac_out_read_at[rsp_index(p, trk)] + 1) bypassed++;
+        if (p == 0 && trk == HELD_TRK) held_at = seen_r[checked].at;
+        busy[p][trk]    = 1'b0;
+        free_at[p][trk] = seen_r[checked].at + RETURN_MIN;
+        outstanding--;
+      end
+      checked++;
+    end
+
+    // a fresh line for the granted port on its next tracker that came back long enough ago
+    mac_out_valid = 1'b0;
+    if (pattern) begin
+      for (int k = 0; k < POOL_TRKS; k++) begin
+        int unsigned trk;
+        trk = (next_trk[granted] + k) % POOL_TRKS;
+        if (!mac_out_valid && !busy[granted][trk] && cycle >= free_at[granted][trk]) begin
+          expect_out[granted][trk] = make_out(make_ctx(OP_READ, granted, trk, new_op(), 7, 0),
+                                              random_line(), 1'b1, 1'b1, 1'b0, 1'b0);
+          busy[granted][trk] = 1'b1;
+          next_trk[granted] = (trk + 1) % POOL_TRKS;
+          outstanding++;
+          sent++;
+          mac_out_valid = 1'b1;
+          mac_out       = expect_out[granted][trk];
+        end
+      end
+    end
+    granted = 1 - granted;
+    tick();
+  end
+  mac_out_valid = 1'b0;
+  idle(2);
+
+  $display("read_marked_turn: held line released %0d cycles after its order, %0d fresh lines",
+           held_at - open_cycle, sent);
+  check(held_at != 0 && held_at - open_cycle <= HELD_WAIT, $sformatf(
+        "held line released %0d cycles after its order", held_at - open_cycle));
+  check(bypassed == 0, $sformatf("%0d fresh lines released at once", bypassed));
+  check(sent > CYCLES * 9 / 10, $sformatf("only %0d fresh lines sent", sent));
+  check(outstanding == 0, $sformatf("%0d reads never released", outstanding));
+  end_test();
+endtask
+
+// Every port has 14 read pairs, A on tracker 2i and B on tracker 2i + 1, both of ID i. The memory
+// returns every B first, and the A lines then reach the verifier at 0.9 lines per cycle, those of
+// port 0 first and then those of ports 1 to 3 in rotation. A B line is counted from the cycle after
+// the R handshake of its A, which the ingress makes one cycle after the release register.
+task automatic test_read_pair_latency();
+  localparam int unsigned PAIRS = 14;
+  localparam int unsigned BUDGET = 40;
+  smie_mac_out_t a_out   [NUM_PORTS][PAIRS];
+  smie_mac_out_t b_out   [NUM_PORTS][PAIRS];
+  int unsigned   a_at    [NUM_PORTS][PAIRS];
+  int unsigned   b_at    [NUM_PORTS][PAIRS];
+  int unsigned   a_port  [$];
+  int unsigned   a_pair  [$];
+  int unsigned   worst   [NUM_PORTS];
+  int unsigned   checked;
+  int unsigned   released;
+
+  start_test("read_pair_latency");
+  reset_dut();
+  checked  = 0;
+  released = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    worst[p] = 0;
+    for (int i = 0; i < PAIRS; i++) begin
+      a_out[p][i] = make_out(make_ctx(OP_READ, p, 2 * i, new_op(), 1, 0), random_line(), 1'b1,
+                             1'b1, 1'b0, 1'b0);
+      b_out[p][i] = make_out(make_ctx(OP_READ, p, 2 * i + 1, new_op(), 2, 0), random_line(), 1'b1,
+                             1'b1, 1'b0, 1'b0);
+      order_ok[p][2*i+1] = 1'b0;
+    end
+  end
+  tick();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int i = 0; i < PAIRS; i++) send_out(b_out[p][i]);
+  end
+  idle(2);
+  check(seen_r.size() == 0, $sformatf("%0d releases before the A lines", seen_r.size()));
+
+  for (int i = 0; i < PAIRS; i++) begin
+    a_port.push_back(0);
+    a_pair.push_back(i);
+  end
+  for (int i = 0; i < PAIRS; i++) begin
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      a_port.push_back(p);
+      a_pair.push_back(i);
+    end
+  end
+
+  // one idle cycle in every ten
+  for (int c = 0; c < 10 * PAIRS * NUM_PORTS + TIMEOUT; c++) begin
+    if (a_port.size() == 0 && released == 2 * PAIRS * NUM_PORTS) break;
+    while (checked < seen_r.size()) begin
+      int unsigned p;
+      int unsigned trk;
+      p   = seen_r[checked].port;
+      trk = seen_r[checked].rsp.trk;
+      if (trk % 2 == 0) begin
+        check(rsp_matches(seen_r[checked].rsp, a_out[p][trk/2]), $sformatf(
+              "A line of port %0d tracker %0d", p, trk));
+        a_at[p][trk/2] = seen_r[checked].at;
+        order_ok[p][trk+1] = 1'b1;
+      end else begin
+        check(rsp_matches(seen_r[checked].rsp, b_out[p][trk/2]), $sformatf(
+              "B line of port %0d tracker %0d", p, trk));
+        b_at[p][trk/2] = seen_r[checked].at;
+        if (b_at[p][trk/2] - a_at[p][trk/2] - 1 > worst[p]) begin
+          worst[p] = b_at[p][trk/2] - a_at[p][trk/2] - 1;
+        end
+      end
+      released++;
+      checked++;
+    end
+
+    mac_out_valid = 1'b0;
+    if (c % 10 != 9 && a_port.size() > 0) begin
+      mac_out_valid = 1'b1;
+      mac_out       = a_out[a_port[0]][a_pair[0]];
+      void'(a_port.pop_front());
+      void'(a_pair.pop_front());
+    end
+    tick();
+  end
+  mac_out_valid = 1'b0;
+  idle(2);
+
+  check(released == 2 * PAIRS * NUM_PORTS, $sformatf("%0d of %0d lines released", released,
+                                                     2 * PAIRS * NUM_PORTS));
+  $display("read_pair_latency: B line of port 0 pair %0d counted %0d cycles, worst per port %0d %0d %0d %0d",
+           PAIRS - 1, b_at[0][PAIRS-1] - a_at[0][PAIRS-1] - 1, worst[0], worst[1], worst[2],
+           worst[3]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check(worst[p] <= BUDGET, $sformatf("a B line of port %0d counted %0d cycles", p, worst[p]));
+  end
   end_test();
 endtask
 

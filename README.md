@@ -368,7 +368,7 @@ the run that lays it out.
 | Module | Run | Routed on this RTL |
 |---|---|---|
 | `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_dnport` | each whole | yes |
-| `smie_rverify` | whole | no, global routing ends congested at 40% and at 25% utilization |
+| `smie_rverify`, `smie_rverify_pick` | `smie_rverify` | not yet run |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
@@ -498,13 +498,10 @@ pass fails the run until it is removed from the list. Three tests are listed.
   while write tags take every other input cycle, and `top_latency_mixed` and
   `top_latency_reorder` measure 27 cycles from RVALID.
 - Layout misses its release figure.
-  - `smie_rverify`, whose four response buffers are 32 register file macros
-    of 64 x 64 with 512-bit read and write buses, does not route. Global
-    routing ended congested in both attempts, at the default 40% utilization
-    and at 25% (`SYN_UTIL_smie_rverify` in `mk/pnr.mk`), the second with a total
-    overflow of 375 on 34,761 nets at 22% of the routing resources used. Fewer,
-    deeper macros with one buffer read per cycle and the per-port release of
-    the fresh line would need a change of the design and its review.
+  - `smie_rverify` has no layout run of its response buffer in two banks,
+    one per port pair, of eight register file macros of 64 x 64 each, with one
+    512-bit read bus and one write per bank. `SYN_UTIL_smie_rverify` in
+    `mk/pnr.mk` sets its utilization to 25%.
   - `smie_wpath` (29 register file macros) does not route either. Global
     routing ended congested at 40% and at 25% utilization
     (`SYN_UTIL_smie_wpath`), the second with a total overflow of 9,197 at 23%
