@@ -1778,14 +1778,16 @@ have no cycle watchdog, so there the bounds are the only limit on a stall.
      - See below
    * - ``test-wrv``
      - ``smie_wrv_tb``: ``smie_wpath``, ``smie_rverify`` and ``smie_faultq``
-     - 20 tests: ``write_to_queue``, ``init_line``, ``merge_by_strobe``,
+     - 22 tests: ``write_to_queue``, ``init_line``, ``merge_by_strobe``,
        ``merge_backpressure``, ``pwrite_refusal``, ``refused_writes``,
        ``write_random``, ``read_bypass_latency``, ``read_order_hold``,
        ``read_parallel_release``, ``read_release_classes``, ``read_verdicts``,
-       ``refused_reads``, ``read_refusal_flood``, ``read_random_release``,
-       ``fault_filing``, ``faultq_two_filings``, ``faultq_overflow``,
-       ``faultq_random`` and ``faultq_drop_saturation``. The merge is checked
-       against a byte merge of the testbench
+       ``refused_reads``, ``read_refusal_flood``, ``read_marked_turn``,
+       ``read_pair_latency``, ``read_random_release``, ``fault_filing``,
+       ``faultq_two_filings``, ``faultq_overflow``, ``faultq_random`` and
+       ``faultq_drop_saturation``. The merge is checked against a byte merge of
+       the testbench. ``read_pair_latency`` requires every line that waited for
+       its predecessor to be counted at most 40 cycles
    * - ``test-search``
      - ``smie_search_tb``: ``smie_search``
      - 14 tests: ``prologue``, ``bits``, ``weight0``, ``ambiguous``,

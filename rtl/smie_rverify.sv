@@ -197,7 +197,7 @@ module smie_rverify
     end
   end
 
-  // response buffer banks, one per port pair, indexed by {odd port, tracker}
+  // response buffer banks, one per port pair, indexed by {low port bit, tracker}
   logic [     RBUF_BANKS-1:0]                      rbuf_wr_en;
   logic [RBUF_BANK_IDX_W-1:0]                      rbuf_wr_idx;
   logic [     RBUF_BANKS-1:0]                      rbuf_rd_en;
