@@ -909,11 +909,11 @@ a burst answer. A port that holds one asks in every cycle and is granted at
 least in every other cycle. A line of the port that is first in ID order and
 arrives in one of its grant cycles is written with the mark, although the port
 has room. The number of marked entries therefore falls only at grants that read
-a marked entry while no line of the port arrives, and it can stay up for as
-long as lines keep arriving in grant cycles. Each marked entry is picked at most
+a marked entry while no such line of the port arrives, and it can stay up for
+as long as such lines keep arriving in grant cycles. Each marked entry is picked at most
 63 cycles after it becomes eligible, because at most 31 other verified entries
 of its port go ahead of it in turn and the other port of the bank is granted at
-most once between two grants of its port. After a stretch without room, a line
+most once before each grant to its port. After a stretch without room, a line
 that is first in ID order is therefore picked at most 63 cycles after room
 returns, and a line that arrives later at most 64 cycles after it leaves the
 MAC.
