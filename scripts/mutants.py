@@ -246,7 +246,7 @@ def one_test(row, work, test, seed, timeout):
 def copy_tree(build, name):
     work = os.path.abspath(os.path.join(build, name))
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build_*", "build-*", ".git"))
     return work
 
 
