@@ -344,6 +344,22 @@ fails when the figure misses it.
        40 cycles after the period ends, so that they leave the memory back to
        back and the held reads of all ports are released together
      - As for ``top_latency_held``
+   * - ``top_latency_held_pairs``
+     - The latency of 20 rounds in which every port keeps 14 pairs of reads
+       in flight on the slots and the 10-cycle memory of
+       ``top_latency_held``, the two reads of a pair on one of IDs 0 to 13. The reads of a round arrive at 0.9 lines per
+       cycle over the four ports, the first read of each pair before its
+       second. The memory answers every second read once due and then the
+       first reads in a set order, nine lines in every ten cycles. They start
+       with the 14 of a lead port and continue with the other ports in turn,
+       and the lead port changes with each round. A round starts once the
+       previous one is answered, because its 28 reads per port leave too few
+       of the 32 trackers for the next, so the load over the run stays well
+       below 0.9. The worst is printed per port and per place in the order, for
+       first and second reads apart
+     - At most 40 cycles, the reads of every round accepted at least at 0.88
+       lines per cycle, every second read counted from the R handshake of its
+       first
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods

@@ -47,6 +47,11 @@ class smie_ddr_model;
   bit                            hold_writes;
   longint                        hold_until      [smie_line_addr_t];
 
+  // Reads of the lines in return_order are answered in that order, each also after its own hold.
+  // The head is answered ahead of every other due read, so that a test sets the pace.
+  smie_line_addr_t               return_order    [               $];
+  int                            ordered         [smie_line_addr_t];
+
   // error injection on chosen lines, one shot each
   int                            rd_error_lines  [smie_line_addr_t];
   int                            wr_error_lines  [smie_line_addr_t];
@@ -170,10 +175,24 @@ class smie_ddr_model;
     return hold_until.exists(line) && hold_until[line] > ctl.cycle;
   endfunction
 
-  function int pick(ref smie_ddr_op q[$], input bit hold);
+  function void order_read(smie_line_addr_t line);
+    return_order.push_back(line);
+    ordered[line]++;
+  endfunction
+
+  function bit in_turn(smie_line_addr_t line);
+    return !ordered.exists(line) || return_order[0] == line;
+  endfunction
+
+  function int pick(ref smie_ddr_op q[$], input bit hold, input bit is_read = 1'b0);
     int ready[$];
     if (hold) return -1;
-    foreach (q[i]) if (q[i].due <= ctl.cycle && !held_line(q[i].line)) ready.push_back(i);
+    foreach (q[i])
+      if (q[i].due <= ctl.cycle && !held_line(q[i].line) && (!is_read || in_turn(q[i].line)))
+      begin
+        if (is_read && ordered.exists(q[i].line)) return i;
+        ready.push_back(i);
+      end
     if (ready.size() == 0) return -1;
     if (!out_of_order) return ready[0];
     return ready[$urandom_range(ready.size()-1)];
@@ -311,11 +330,16 @@ class smie_ddr_model;
 
       if (r_hs) vif.rvalid = 1'b0;
       if (r_cur == null) begin
-        int i = pick(reads, hold_reads);
+        int i = pick(reads, hold_reads, 1'b1);
         if (i >= 0) begin
           smie_mem_line_t l;
           r_cur = reads[i];
           reads.delete(i);
+          if (ordered.exists(r_cur.line)) begin
+            void'(return_order.pop_front());
+            ordered[r_cur.line]--;
+            if (ordered[r_cur.line] == 0) ordered.delete(r_cur.line);
+          end
           l = peek(r_cur.line);
           if (rd_error_lines.exists(r_cur.line)) begin
             r_cur.error = 1'b1;

@@ -134,6 +134,10 @@ class smie_tests;
         t.head_delay = 40;
         return t;
       end
+      "top_latency_held_pairs": begin
+        smie_latency_pairs_test t = new(name);
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;

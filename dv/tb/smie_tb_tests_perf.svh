@@ -1187,3 +1187,182 @@ class smie_latency_held_test extends smie_latency_test;
     finish();
   endtask
 endclass
+
+// Every port keeps 14 pairs of same-ID reads in flight. The memory answers the second read of every
+// pair first, so that it waits verified for its first, and then the first reads at 0.9 lines per
+// cycle, those of a lead port and then those of the other three ports in turn. The lead port's
+// first reads come faster than its R channel can carry its pairs. The lead turns with each round.
+class smie_latency_pairs_test extends smie_latency_held_test;
+  localparam longint HELD = longint'(1) << 60;
+
+  int     pairs               = 14;
+  int     rounds              = 20;
+  bit     second   [smie_line_addr_t];
+  int     position [smie_line_addr_t];
+  int     round_of [smie_line_addr_t];
+  real    round_load[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  task round(int number);
+    smie_line_addr_t firsts[4][$];
+    smie_axi_item items[$];
+    int lead = number % 4;
+    int open[4];
+    int done;
+    longint base = env.ctl.cycle + 4;
+    longint answered = env.ddr.reads_done;
+    longint start;
+    longint first_arrival = -1;
+    longint last_arrival = -1;
+
+    // each port places one read in every 40/9 cycles, the first and second of a pair in turn
+    for (int p = 0; p < 4; p++)
+      for (int i = 0; i < 2 * pairs; i++) begin
+        smie_line_addr_t line;
+        smie_axi_item item;
+        real due = real'(base) + 40.0 / 9.0 * (real'(i) + real'($urandom_range(999)) / 1000.0);
+        do line = wide_line(slots[p]); while (round_of.exists(line));
+        item = env.read(p, slots[p], line, i / 2);
+        item.not_before = longint'(due);
+        items.push_back(item);
+        round_of[line] = number;
+        position[line] = (p - lead + 4) % 4;
+        second[line] = i % 2 != 0;
+        if (i % 2 == 0) begin
+          env.ddr.hold_until[line] = HELD;
+          firsts[p].push_back(line);
+        end
+      end
+
+    // second reads are answered as they come due
+    start = env.ctl.cycle;
+    while (env.ddr.reads_done - answered < longint'(4 * pairs) && env.ctl.cycle - start < 2000)
+      env.cycles(1);
+    if (env.ddr.reads_done - answered < longint'(4 * pairs))
+      env.error($sformatf("round %0d: the memory answered %0d of %0d second reads", number,
+                          env.ddr.reads_done - answered, 4 * pairs));
+    foreach (items[k]) if (items[k].addr_done && !items[k].resp_done) open[k / (2 * pairs)]++;
+    for (int p = 0; p < 4; p++)
+      if (open[p] != 2 * pairs)
+        env.error($sformatf("round %0d: port %0d has %0d of its %0d reads in flight", number, p,
+                            open[p], 2 * pairs));
+
+    // lead port first, then the others in turn, nine lines in every ten cycles
+    start = env.ctl.cycle + 2;
+    for (int n = 0; n < 4 * pairs; n++) begin
+      int p = n < pairs ? lead : (lead + 1 + (n - pairs) % 3) % 4;
+      smie_line_addr_t line = firsts[p].pop_front();
+      env.ddr.order_read(line);
+      env.ddr.hold_until[line] = start + longint'(n + n / 9);
+    end
+
+    // the next round starts once every pair is answered
+    start = env.ctl.cycle;
+    do begin
+      env.cycles(1);
+      done = 0;
+      foreach (items[k]) if (items[k].resp_done) done++;
+    end while (done < items.size() && env.ctl.cycle - start < 2000);
+    if (done < items.size())
+      env.error($sformatf("round %0d: %0d of %0d reads answered", number, done, items.size()));
+
+    foreach (items[k]) begin
+      if (first_arrival < 0 || items[k].addr_cycle < first_arrival)
+        first_arrival = items[k].addr_cycle;
+      if (items[k].addr_cycle > last_arrival) last_arrival = items[k].addr_cycle;
+    end
+    round_load.push_back(real'(items.size()) / real'(last_arrival - first_arrival + 1));
+  endtask
+
+  function void pair_figures();
+    string kinds[2] = '{"first", "second"};
+    string places[4] = '{"first", "second", "third", "fourth"};
+    longint port_worst[4][2];
+    longint place_worst[4][2];
+    int counted[2];
+    int waited = 0;
+    longint offer_low[int];
+    longint offer_high[int];
+    longint span_low = HELD;
+    longint span_high = 0;
+    longint lead_high[int];
+    longint lead_span = 0;
+    real load_low = 1.0e9;
+    real load_high = 0.0;
+    real run_load;
+
+    foreach (env.sb.timings[i]) begin
+      smie_sb_timing timing = env.sb.timings[i];
+      int kind;
+      int number;
+      if (!second.exists(timing.line)) continue;
+      kind = second[timing.line];
+      number = round_of[timing.line];
+      counted[kind]++;
+      if (timing.added() > port_worst[timing.port][kind])
+        port_worst[timing.port][kind] = timing.added();
+      if (timing.added() > place_worst[position[timing.line]][kind])
+        place_worst[position[timing.line]][kind] = timing.added();
+      if (kind != 0 && timing.turn > timing.offer) waited++;
+      if (kind == 0) begin
+        if (!offer_low.exists(number) || timing.offer < offer_low[number])
+          offer_low[number] = timing.offer;
+        if (!offer_high.exists(number) || timing.offer > offer_high[number])
+          offer_high[number] = timing.offer;
+        if (position[timing.line] == 0 &&
+            (!lead_high.exists(number) || timing.offer > lead_high[number]))
+          lead_high[number] = timing.offer;
+      end
+    end
+    foreach (offer_low[n]) begin
+      longint span = offer_high[n] - offer_low[n] + 1;
+      if (span < span_low) span_low = span;
+      if (span > span_high) span_high = span;
+      span = lead_high[n] - offer_low[n] + 1;
+      if (span > lead_span) lead_span = span;
+    end
+    foreach (round_load[n]) begin
+      if (round_load[n] < load_low) load_low = round_load[n];
+      if (round_load[n] > load_high) load_high = round_load[n];
+    end
+    run_load = real'(env.sb.arrivals) / real'(env.sb.last_arrival - env.sb.first_arrival + 1);
+
+    $display("%s: %0d rounds of %0d pairs per port, reads of a round accepted at %0.3f to %0.3f lines per cycle of 0.900 offered (target at least 0.880), %0.3f over the run",
+             name, rounds, pairs, load_low, load_high, run_load);
+    $display("%s: the memory offered the %0d first reads of a round over %0d to %0d cycles and those of the lead port over at most %0d, %0d and %0d at the set pace",
+             name, 4 * pairs, span_low, span_high, lead_span, 4 * pairs + (4 * pairs - 1) / 9,
+             pairs + (pairs - 1) / 9);
+    for (int p = 0; p < 4; p++)
+      $display("%s: port %0d, added latency worst %0d cycles for first reads and %0d for second reads",
+               name, p, port_worst[p][0], port_worst[p][1]);
+    for (int k = 0; k < 4; k++)
+      $display("%s: port answered %s in its round, added latency worst %0d cycles for first reads and %0d for second reads",
+               name, places[k], place_worst[k][0], place_worst[k][1]);
+    $display("%s: %0d of %0d second reads counted from the upstream R of their first",
+             name, waited, counted[1]);
+
+    for (int kind = 0; kind < 2; kind++)
+      if (counted[kind] != 4 * pairs * rounds)
+        env.error($sformatf("%0d of %0d %s reads measured", counted[kind], 4 * pairs * rounds,
+                            kinds[kind]));
+    if (waited != counted[1])
+      env.error($sformatf("%0d of %0d second reads did not wait for their first",
+                          counted[1] - waited, counted[1]));
+    if (load_low < 0.88)
+      env.error($sformatf("reads of a round accepted at %0.3f lines per cycle, 0.900 offered",
+                          load_low));
+    figures("read pairs", 40);
+  endfunction
+
+  task run();
+    setup();
+    env.wait_idle();
+    start_load();
+    for (int r = 0; r < rounds; r++) round(r);
+    pair_figures();
+    finish();
+  endtask
+endclass
