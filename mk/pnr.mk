@@ -56,6 +56,9 @@ SYN_UTIL_search_ctrl = 20
 SYN_UTIL_smie_rverify = 25
 SYN_UTIL_smie_wpath = 25
 
+# runs whose macros are placed by a script of their own rather than by the macro placer
+SYN_MACROS_smie_rverify = syn/macros_smie_rverify.tcl
+
 # Runs whose hold slack at BC came out negative after detailed routing, with the flow's repair at
 # no margin, repair hold at the clock tree and global routing stages with this margin in ps, so
 # that the routed wires leave the slack positive. Their setup slack is many times the margin.
@@ -66,7 +69,8 @@ syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
 pnr_vars = SMIE_UNIT=$(call syn_unit,$(1)) SMIE_PARAMS="$(call syn_params,$(1))" \
   SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1) \
   $(if $(SYN_UTIL_$(1)),CORE_UTILIZATION=$(SYN_UTIL_$(1))) \
-  $(if $(SYN_HOLD_$(1)),HOLD_SLACK_MARGIN=$(SYN_HOLD_$(1)))
+  $(if $(SYN_HOLD_$(1)),HOLD_SLACK_MARGIN=$(SYN_HOLD_$(1))) \
+  $(if $(SYN_MACROS_$(1)),MACRO_PLACEMENT_TCL=$(abspath $(SYN_MACROS_$(1))))
 
 # every run, whether it completed or not, is read back by syn/pnr_report.py, which fails on a
 # missing report or a line it cannot read
