@@ -362,14 +362,13 @@ fails when the figure misses it.
        that its refusals leave them, over 3,000 cycles
      - At least 0.90
    * - ``top_cap_return``
-     - Lowest ratio of received to owed MAC slots of a port under a read cap
-       of 4, owed only while it has room under the cap, over every window of
-       10,000 cycles
+     - Lowest ratio of received to owed MAC slots of every port over every
+       window of 10,000 cycles, with one port under a read cap of 4
      - At least 0.90
    * - ``top_cap_partial_share``
      - Lowest ratio of received to owed MAC slots of every port over every
        window of 10,000 cycles, with one port under a small write cap and then
-       a small read cap, owed only while it has room
+       a small read cap
      - At least 0.90
    * - ``top_refusal_debt``
      - Lowest ratio of received to owed MAC slots of port 1 (weight 1) over
@@ -382,9 +381,14 @@ fails when the figure misses it.
        and again and floods another
      - At least 0.90
    * - ``top_cap_slots``
-     - Lowest ratio of received to owed MAC slots of port 1 (weight 4), owed
-       only while one of its slots at a read cap of 1 has room and a waiting
-       read, over every window of 10,000 cycles, with two slots and with eight
+     - Lowest ratio of received to owed MAC slots of every port over every
+       window of 10,000 cycles while port 1 (weight 4) reads through slots at a
+       read cap of 1, with two slots and with eight
+     - At least 0.90
+   * - ``top_cap_slots_return``
+     - Lowest ratio of received to owed MAC slots of every port over a run of
+       14,000 cycles while port 1 (weight 4) reads through eight slots at a
+       read cap of 1
      - At least 0.90
    * - ``top_write_share``
      - Lowest ratio of received to owed MAC slots of port 2 (weight 2, full
@@ -510,202 +514,6 @@ the 10,001 windows of 10,000 cycles in them with the weighted share defined in
 the interface specification. Ports 1 to 3 must each receive at least 0.90 of the
 MAC slots they are owed in every window.
 
-Grant monitor
-^^^^^^^^^^^^^
-
-The share is measured by ``smie_tb_grant_mon``, a testbench module bound to
-``smie_arb`` that reads only the arbiter's ports. It keeps the entries of every
-ready list in append order, adding one at each append
-(``optable_arb_append_valid`` and ``optable_arb_append_list``) and removing the
-oldest at each pick of the list (``arb_optable_pick_valid`` and
-``arb_optable_pick_list``). It counts the granted and unanswered reads and
-writes of every slot from the normal picks of the ports' Read, Write and Partial
-lists and from ``ingress_arb_rdone_*`` and ``ingress_arb_bdone_*``, and takes
-usable, hold, stale, caps and weights from the arbiter's inputs. The test fails
-when the monitor sees a pick of a list that it holds empty or an answer of a
-slot with nothing outstanding, and when a normal pick falls on a list that is
-not ready by its counts.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Quantity
-     - Monitor
-   * - Source backlogged
-     - One of its lists holds an entry that would be refused (its refusal
-       list, a list of an unusable slot or a stale write-back list), or one of
-       its lists holds an entry and the list's slot is usable and without a
-       key-load hold. A port's Read list needs fewer outstanding reads of the
-       slot than ``max_rd``, and its Write and Partial lists fewer outstanding
-       writes than ``max_wr``. Maintenance lists are not capped
-   * - Owed
-     - In every cycle, w_s divided by the sum of the weights of the backlogged
-       sources, with the weights of ``regs_arb_src_weight`` (ports 0 to 3 and
-       the maintenance source 4)
-   * - Received
-     - The MAC use of every normal pick in its pick cycle, after the
-       operations table of the interface specification and the list classes of
-       the design: 2 for a port's Partial list (OP_PWRITE), 0 for the
-       maintenance Partial list (OP_RAW) and 1 for every other list, and 1 for
-       every refusal
-
-The specification counts a request from ten cycles after its arrival, its
-earliest grant, and the arbiter cannot see the arrival. The monitor counts an
-entry from the cycle after its append, which is three cycles after arrival when
-the merge takes the arrival at once. Most arrivals wait longer at the merge, so
-the append is the nearer of the two points that the arbiter shows. The table
-gives where the monitor's backlog is narrower or wider than the specification's.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Monitor against the specification
-   * - Arrival merged at once (lane M)
-     - Wider. Counted from three cycles after arrival instead of ten
-   * - Arrival that waits for the merge
-     - Wider for a wait shorter than seven cycles. Narrower by the wait beyond
-       seven cycles, because the request is not in any list before its append
-   * - Request woken after a line or ID predecessor (lane W)
-     - Narrower by the wake stages, because the specification counts it from
-       the predecessor's end or grant
-   * - Write whose data has not all come in
-     - Not counted, because it has not arrived
-   * - Slot under a key-load hold
-     - Not backlogged. The specification does not name the hold
-   * - Credits, MAC-slot meter, ``keystore_arb_tweak_block``
-     - Not checked, as in the specification
-   * - Outstanding counts
-     - Raised at the pick, two cycles before the grant at g1
-
-The test prints three further figures for every port, to show how much the
-verdict rests on this choice. The first is the cycles from arrival to append at
-the 10th, 50th and 90th percentile, pairing a port's arrivals and appends in
-order. The second is the lowest share with a merged entry counted only from five
-cycles after its append, which is seven cycles after arrival for an arrival
-merged at once, three cycles before the specification counts it. It leaves out
-the waits at the merge that the specification counts. The third is the lowest
-share with every port also counted backlogged while more of its requests are ten
-cycles past arrival than it has appended. It takes in the waits at the merge,
-but also requests held by a line or ID predecessor or a cap, so it counts too
-much.
-
-The test passes when the monitor's lowest share of each of ports 1 to 3 over
-the 10,001 windows is at least 0.90. The bounds taken from the handshakes,
-described below, are kept as a cross-check. A port's lowest share from the
-monitor must lie between the lowest lower bound and the lowest upper bound of
-that port, and otherwise the test fails as a monitor fault. The test also prints the windows in which the monitor's share
-falls outside that window's own bounds.
-
-Each run below was made alone on the default build (``build/dv/default/smie_tb``
-with ``+TEST=top_fairness`` and the seed, as ``make test-top`` runs seed 54).
-Port 2 (weight 2) has the lowest share in every run. Maintenance was backlogged
-in at most 180 of the 20,000 cycles. The table was measured before the arbiter
-change of the refill tier and the lone-pick charge, with the handshake bounds
-counting a request from seven cycles after its acceptance. With the current
-arbiter and bounds, seed 54 (``make test``) gives port 2 0.964, handshake bounds
-of 0.891 to 1.367, and a late count of 0.919 (ports 1 and 3).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 24 18 18
-
-   * - Seed
-     - Monitor, ports 1, 2 and 3
-     - Handshake bounds, port 2
-     - Late count
-     - Merge waits counted
-   * - 54
-     - 0.986, 0.908, 1.113
-     - 0.844 to 0.996
-     - 0.892
-     - 0.923
-   * - 154
-     - 0.982, 0.922, 1.114
-     - 0.869 to 0.995
-     - 0.907
-     - 0.935
-   * - 254
-     - 0.980, 0.909, 1.132
-     - 0.853 to 1.002
-     - 0.884
-     - 0.922
-
-The late count and the count with merge waits give the lowest share of ports 1
-to 3 under those two definitions. The late count falls below 0.90 on port 1
-with seeds 54 and 254 and lies below port 1's handshake bounds (0.899 and
-0.898), which confirms that it leaves out waiting that the specification counts.
-In every run the monitor's share lies within its handshake bounds in all 10,001
-windows of every port. The arrival to append delay is 4, 8 and 16 to 18 cycles
-(10th, 50th and 90th percentile) for port 2 and 6 to 7, 15 to 19 and 27 to 34
-cycles for ports 1 and 3.
-
-Handshake bounds
-^^^^^^^^^^^^^^^^
-
-The cross-check bounds grants and backlog from what the testbench records:
-every upstream arrival and answer, every downstream transfer, the caps and
-weights it programmed and the correction jobs it started.
-Downstream transfers are matched to the requests of their line in arrival
-order. The raw read of a correction job can fall anywhere in the order of its
-line while the job runs, so a request next to it may own any transfer that its
-position allows. Where a quantity is not exact, the test keeps both bounds, so
-that the lowest share of a port is known to lie between a lower and an upper
-figure, as far as the assumptions below hold.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Quantity
-     - Bound
-   * - Latest grant
-     - The first handshake that the request causes, which is the downstream AR
-       of a read or partial write and the upstream B of a full write
-   * - Earliest grant
-     - That handshake less the quickest delay from arrival to it seen in the
-       run for the same kind of request, and less the handshakes of the same
-       channel in the cycles just before it. This assumes a fixed pipeline from
-       the grant to the channel
-   * - Finish
-     - The last handshake of the request
-   * - Port possibly backlogged
-     - It has a request that arrived at least ten cycles earlier and is not
-       past its latest grant, with no same-line predecessor certainly
-       unfinished and fewer requests of its slot certainly granted and
-       unanswered than the cap
-   * - Port certainly backlogged
-     - It has a request that arrived at least ten cycles earlier and is
-       before its earliest grant, whose same-line predecessors have certainly
-       finished and whose same-ID predecessor has certainly been granted, and
-       whose slot stays under the cap when every request possibly granted is
-       counted. Between the earliest and latest grant of a same-ID predecessor
-       the port is also certainly backlogged when both requests meet the other
-       conditions, because one of them is then waiting
-   * - Maintenance source
-     - Counted idle for the most that a port is owed. For the least, it is
-       counted backlogged from the start of each correction job to the last
-       read of its line that no request owns for certain, and to the end of
-       the run after a FIXED result. The test prints the cycles in which a raw
-       read can have waited
-   * - MAC slots received
-     - At least the MAC use of each normal grant that certainly falls inside
-       the window, and at most that of each one that possibly does (one for a
-       read or full write, two for a partial write)
-
-In each cycle in which port p may be backlogged it is owed at most
-w_p / (w_p + sum of w_q over the other ports q that are certainly backlogged),
-and in each cycle in which it is certainly backlogged it is owed at least
-w_p / (w_p + sum of w_s over the other sources s that are possibly backlogged).
-The lowest share of a port over the windows lies between the lowest ratio of
-the least received to the most owed and the lowest ratio of the most received
-to the least owed. For each port the test prints its lowest window with both
-bounds of the owed and received MAC slots and of their ratio, and both bounds of
-its lowest share. The upper bounds owed to the four ports add up to about 12,000
-MAC slots in a window of 10,000, which shows how wide the bounds are.
-
 Ports 1 to 3 offer reads and full-line writes at random addresses in mixes that
 their own trackers can carry at their shares, so the figure measures the
 arbiter. By Little's law a port needs rate times residency trackers, with the
@@ -721,6 +529,103 @@ Port   Share  Reads  Reads / cycle   Read trackers   Writes / cycle   Write trac
 
 At an even mix port 2 would need 33 read trackers, so its own 32 would hold it
 near 97% of its share before any loss in the arbiter.
+
+With seed 54 (``make test``) the lowest shares of ports 0 to 3 are 1.133,
+1.021, 1.061 and 1.021. Ports 1 and 3 are backlogged in all 20,000 cycles and
+port 2 in 18,153. The maintenance source waits in 171 cycles. In 14 grants a
+request was granted five to seven cycles after a same-ID predecessor of another
+slot, each having arrived three to five cycles before that grant.
+
+Share measure
+^^^^^^^^^^^^^
+
+Every share test works out the definition of the interface specification for
+each request, from the arrival and upstream answer of every request, every
+downstream transfer, the caps of the reference model and the weights it
+programmed. A request is counted as having work from the cycle after the last
+event that blocked it (its arrival, the end of its same-line predecessor, the
+grant of its same-ID predecessor, and the answer that returned room under its
+slot's cap), and as backlogged from its earliest grant, up to the cycle before
+its grant. A source has work or is backlogged while one of its requests has
+work or is backlogged. Where a run is shorter than 10,000 cycles it is taken as
+one window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Quantity
+     - Measure
+   * - Arrival
+     - The AR handshake of a read, and for a write the later of its AW and
+       last W handshakes
+   * - First handshake
+     - The downstream AR of a read or partial write and the downstream AW of a
+       full write, matched by line. Each request takes the next transfer of its
+       line that starts at least 22 cycles (AR) or 49 cycles (AW) after its
+       arrival, and a partial write answered OKAY also the next AW after its
+       AR. The upstream R or B of a refusal. A request answered with SLVERR
+       without any memory transfer counts as refused
+   * - Grant
+     - With the grant monitor recorded, two cycles after the pick of the
+       request's ready list. The picks of a list are paired with the requests
+       of that list in the order of their first handshakes, and the refusal
+       picks of a port with its refused requests in answer order. Otherwise
+       the first handshake less 12 cycles (AR), 39 (AW) or 3 (refusal), the
+       delays of an idle engine, so that a grant is never placed early
+   * - Outstanding under the cap
+     - A read from the cycle after its grant to its R handshake, a full or
+       partial write to its B handshake. Room returned by a handshake in cycle
+       T holds from T + 1, and the earliest grant after it is T + 4
+   * - Same-line predecessor
+     - The latest request of the same line that arrived earlier, in the
+       arrival order of the specification. It ends at the downstream R of a
+       read or of a partial write that failed its check, at the downstream B
+       of a full or passed partial write, and a refusal at its grant
+   * - Same-ID predecessor
+     - The latest earlier request of the same port, channel and ID. The
+       earliest grant is eight cycles after its grant when it is of another
+       slot or class, and otherwise the next cycle
+   * - Maintenance source
+     - Not seen at the ports. With the grant monitor it has work and is
+       backlogged while one of its lists holds an entry that could be picked,
+       from the cycle after the append, and otherwise it is idle
+   * - Received
+     - The MAC use of each normal grant in its grant cycle (one for a read or
+       full write, two for a partial write) and one MAC slot for each refusal
+
+``top_fairness``, ``top_fairness_debt``, ``top_write_share``,
+``top_refusal_debt``, ``top_refusal_closing``, ``top_cap_slots`` and
+``top_cap_slots_return`` record the grant monitor and decide on grants from the
+picks. All but the first two also print the figures with grants placed from the
+handshakes. The tests of `Line rate and shares at the ports`_ place the grants
+from the handshakes alone.
+
+A request granted before its earliest grant fails the test. With grants from
+the picks, the arrival, the room and the same-line events are checked. With
+grants from the handshakes, which can only be late, the arrival and the
+same-line events are checked. The arbitration section of the specification
+makes the eight cycles after a same-ID predecessor's grant binding only for a
+request merged before that grant, which the ports do not show, so the tests
+print the number of grants sooner than that and do not fail on them. A request
+whose first handshake follows its grant from the picks by fewer cycles than
+on an idle engine fails the test, because it shows a wrong pairing.
+
+``smie_tb_grant_mon`` is a testbench module bound to ``smie_arb`` that reads
+only the arbiter's ports. It logs every pick with its list
+(``arb_optable_pick_valid`` and ``arb_optable_pick_list``) and whether it was
+a refusal, and keeps the entry count of every ready list from the appends and
+picks and the granted and unanswered reads and writes of every slot from the
+normal picks and ``ingress_arb_rdone_*`` and ``ingress_arb_bdone_*``. The test
+fails when the monitor sees a pick of a list that it holds empty or an answer
+of a slot with nothing outstanding, and when a normal pick falls on a list with
+no room under its cap or an unusable slot.
+
+In ``top_fairness`` the raw read of a correction job can fall on a line that
+port 0 also reads. The test gives the meter the line of every job in job order.
+The k-th pick of the maintenance source's raw-read list then owns the first AR
+of the k-th job's line from 14 cycles after the pick, and no request takes that
+transfer.
 
 Carried debt
 ~~~~~~~~~~~~
@@ -746,16 +651,19 @@ against the 0.0625 that its share needs.
 
 The windows start in the first cycle in which ports 0, 2 and 3 and the
 maintenance source are all backlogged, and the test measures the 10,001 windows
-of 10,000 cycles in the next 20,000 cycles with the grant monitor. Port 1 must
+of 10,000 cycles in the next 20,000 cycles with the share measure of
+`Fairness`_, grants from the picks. Port 1 must
 receive at least 0.90 of its share in every window. The test prints the share of
 every source after the others join and in the first window, and the lowest share
 of every port.
 
-With seed 197 (``make test``) port 1 received 7,114 MAC slots while alone,
-3,557 partial writes, and was backlogged in 7,561 of the 20,000 cycles. The
-other sources were all backlogged 83 cycles after they started. After that
-port 1 received 1.036 of its share in its lowest window and 1.100 over the
-20,000 cycles, ports 0, 2 and 3 about 0.99, and the maintenance source 0.916.
+With seed 197 (``make test``) port 1 received 7,112 MAC slots while alone,
+3,556 partial writes, and was backlogged in 29 of the 20,000 cycles, because
+nearly every partial write was granted at its earliest grant. The other
+sources were all backlogged 49 cycles after they started. After that port 1
+received 0.999 of its share in its lowest window and 1.002 over the 20,000
+cycles, ports 0, 2 and 3 at least 0.999 in every window, and the maintenance
+source 1.002.
 Before the arbiter charged a pick made alone only down to zero, the same case
 (then with seed 190) left port 1 at the deficit floor of -256, where its picks
 were no longer charged, and it received 1.682 of its share in its lowest
@@ -785,12 +693,18 @@ as one is freed. The test prints the residencies and the rates they allow.
 After 1,000 cycles of warm-up the test records 30,000 cycles. In the first
 15,000 the memory answers steadily. From then on it offers no R for 200 cycles
 in every 2,000 and afterwards answers the reads that fell due back to back,
-while the same traffic continues. The grant monitor measures the share, as in
-``top_fairness``, over the 20,001 windows of 10,000 cycles, and port 2 must
-receive at least 0.90 of its share in every one. The test also prints the
-lowest share of every port in each half and the lowest share taken from the
-placement of the grants at the ports (see `Line rate and shares at the
-ports`_).
+while the same traffic continues. The share is measured as in `Fairness`_,
+with grants from the picks, over the 20,001 windows of 10,000 cycles, and
+port 2 must receive at least 0.90 of its share in every one. The test also
+prints the lowest share of every port in each half and with grants placed from
+the handshakes.
+
+With seed 315 (``make test``) port 2 receives 1.962 of its share in its lowest
+window, 2.331 in the half with the pausing memory, and ports 0, 1 and 3 at
+least 1.167. Most full writes of port 2 are granted at their earliest grant, so
+port 2 is backlogged in 5,386 of the 15,000 cycles of the steady half while it
+has work in 14,784. With grants placed from the downstream AW, which lags the
+grant by more than 39 cycles under this load, port 2 receives 0.882.
 
 Hot line
 ~~~~~~~~
@@ -809,58 +723,18 @@ share no ID with them, so the waiting hot writes may hold only two of the port's
 Line rate and shares at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests of this section measure at the ports only, without the grant
-monitor. Each port uses one slot of its own, bound with a key, and keeps a set
-number of requests waiting at its address channels, each on a line that no
-other request uses, with IDs rotating over eight unless stated. Slot caps are
-255 unless stated, so that only the trackers and the arbiter hold a port back.
-The memory answers each transfer after a latency drawn uniformly from the
-range given for the test, in any order, with AR, AW and W always ready, and the
-upstream masters always take their responses.
-
-The shares follow the definition of the interface specification, with every
-quantity taken from the handshakes as below. Each test starts by sending one
+The tests of this section measure at the ports only, with the share measure of
+`Fairness`_ and grants placed from the handshakes. Each port uses one slot of
+its own, bound with a key, and keeps a set number of requests waiting at its
+address channels, each on a line that no other request uses, with IDs rotating
+over eight unless stated. Slot caps are 255 unless stated, so that only the
+trackers and the arbiter hold a port back. The memory answers each transfer
+after a latency drawn uniformly from the range given for the test, in any
+order, with AR, AW and W always ready, and the upstream masters always take
+their responses. The maintenance source is idle. Each test starts by sending one
 request of every kind that it uses alone on the idle engine and checks that its
 first handshake comes no earlier than ten cycles after arrival, the
 specification's earliest grant, plus its delay from grant to that handshake.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Quantity
-     - Measure
-   * - Arrival
-     - The AR handshake of a read, and for a write the later of its AW and
-       last W handshakes
-   * - First handshake
-     - The downstream AR of a read or partial write, the downstream AW of a
-       full write and the upstream R or B of a refusal, matched by line
-   * - Grant
-     - The first handshake less the specification's delay from grant to that
-       handshake with nothing else waiting: 12 cycles to the downstream AR, 39
-       to the downstream AW and 3 to the response of a refusal. Under load
-       these delays can only grow, so a grant is placed no earlier than it
-       happened and a wait is never counted short
-   * - Backlogged
-     - The port has a request that arrived at least ten cycles earlier and
-       is not yet granted, and for a capped slot it has room under the cap.
-       No line is used twice, so no request waits for a same-line
-       predecessor, and the oldest such request of an ID has no ungranted
-       same-ID predecessor. A port with only refusals waiting is backlogged
-   * - Room under the cap
-     - For a waiting read, fewer reads of the slot granted before the cycle
-       and not past their R handshake than ``max_rd``, and for a waiting
-       write, fewer such writes not past their B handshake than ``max_wr``. A
-       request counts up to and including the cycle of its handshake
-   * - Owed
-     - In every cycle, w_p divided by the sum of the weights of the
-       backlogged ports. The maintenance source is idle in these tests
-   * - Received
-     - The MAC use of every grant in its grant cycle, one for a read or full
-       write, two for a partial write and none for a refusal
-
-Where a run is shorter than 10,000 cycles it is taken as one window.
 
 ``top_rate_one_class`` binds slots 1 to 4 to domains 0 to 3 with weight 1 and
 uses them on ports 0 to 3 at weight 1, with a memory latency of 4 to 8 cycles.
@@ -873,11 +747,11 @@ lines per cycle.
 20,000 cycles after 1,000 cycles of warm-up with the port weights 1, 1, 1 and 4,
 and again with weights drawn from 1 to 4 by the seed. Every port must receive
 at least 0.90 of its share in each of the 10,001 windows of both runs. With
-seed 303 (``make test``) the run with weights 1, 1, 1 and 4 fails and is listed
-in ``dv/known_issues.txt``. Port 3 is held near its share by its 32 read
-trackers and most of its reads are granted at their earliest grant, so it counts
-as backlogged in about a quarter of the cycles while it receives 0.56 of a MAC
-slot per cycle.
+seed 303 (``make test``) ports 0 to 2 receive 1.001 of their shares with the
+weights 1, 1, 1 and 4, and every port 1.000 with the weights 2, 4, 4 and 4.
+Port 3 is held by its 32 read trackers and most of its reads are granted at
+their earliest grant, so it is backlogged in 9,730 of the 20,000 cycles while
+it has work in all of them, and it receives 1.993 of its share.
 
 ``top_refusal_flood`` sets the port weights to 1, 1, 2 and 1 and leaves the
 maintenance source idle at weight 1. Slots 6, 7 and 8 are bound to domains 1 to
@@ -915,12 +789,12 @@ They must receive at least 0.90 of that.
 ports 0 to 3 at weight 1, with a read cap of 4 on slot 21. Port 0 keeps three
 partial writes waiting and ports 1 to 3 three reads each, with a memory
 latency of 8 to 16 cycles, and 20,000 cycles are recorded after 1,000 cycles of
-warm-up. Port 1 always has reads waiting, so it is backlogged exactly while it
-has room under its cap. It must receive at least 0.90 of its share in every
-window. The cap counts from the grant, which the ports do not show, so the
-figure rests on the placement of the grants above. A design whose lone read is
-granted earlier than ten cycles after its arrival is charged the difference
-as room at every return.
+warm-up. Port 1 always has reads waiting, so it has work while it has room
+under its cap and is backlogged from four cycles after each return of room.
+Every port must receive at least 0.90 of its share in every window. The cap
+counts from the grant, which the ports do not show, so the figure rests on the
+placement of the grants from the handshakes. With seed 306 (``make test``)
+port 1 receives 2.435 of its share and ports 0, 2 and 3 at least 0.999.
 
 ``top_cap_partial_share`` runs twice on the slots and memory latency of
 ``top_cap_return`` and records each run as that test does. Slot 21 has caps of
@@ -928,22 +802,18 @@ as room at every return.
 the first run every port
 weight is 1 and port 1 keeps three partial writes waiting, so that its B
 responses return about every 10 cycles. In the second run the port weights are
-2, 1, 2 and 1 and port 1 keeps three reads waiting. Port 1 is backlogged while
-a waiting request has room under its cap, and every port must receive at least
-0.90 of its share in every window of both runs.
+2, 1, 2 and 1 and port 1 keeps three reads waiting. Every port must receive at
+least 0.90 of its share in every window of both runs. With seed 317
+(``make test``) the lowest share of any port is 0.987, and port 1 receives
+1.141 with partial writes and 4.548 with reads.
 
 Refusals and capped slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The three tests of this section drive the ports as in the section above and
-take each figure in two ways, from the handshakes as defined there and from the
-grant monitor. The handshake measure differs from the one above in three
-points. A refusal counts as one MAC slot received, as the specification
-charges it. A request that is answered with SLVERR without any memory transfer
-counts as refused, also where the scoreboard accepts either outcome because
-its slot was being released. A port that reads through several slots gives
-each slot an ID of its own and is backlogged while one of its slots has a read
-that arrived at least ten cycles earlier and room under that slot's cap.
+The tests of this section drive the ports as in the section above. They record
+the grant monitor and decide on grants from the picks, and print the figures
+with grants placed from the handshakes beside them. A port that reads through
+several slots gives each slot an ID of its own.
 
 ``top_refusal_debt`` binds slots 24 to 26 to domains 1 to 3 with weight 1 and
 caps of 255 and leaves slot 62 unbound. The port weights stay at 1, the memory
@@ -951,10 +821,9 @@ latency is 8 to 16 cycles and port 3 is idle. Ports 0 and 2 keep three partial
 writes of slots 24 and 26 waiting. Port 1 keeps three reads of slot 62 waiting
 for 20,000 cycles after 1,000 cycles of warm-up, so that every one is refused,
 and then three reads of slot 25 for 20,000 cycles more. Port 1 was served
-throughout, so nothing excuses a lower share after the switch. The grant
-monitor decides, and port 1 must receive at least 0.90 of its share in each of
-the 30,001 windows of the 40,000 cycles. The test prints the window that
-starts at the switch and the figure at the ports beside it.
+throughout, so nothing excuses a lower share after the switch. Port 1 must
+receive at least 0.90 of its share in each of the 30,001 windows of the 40,000
+cycles, and the test prints the window that starts at the switch.
 
 ``top_refusal_closing`` binds slots 27 and 28 to domain 1 and slots 29 to 31 to
 domains 2 to 4, all with weight 1, and slot 27 with a write cap of 1 so that
@@ -967,60 +836,63 @@ during the release and for 300 cycles after it, so that these writes are
 refused. When every write of the slot has been answered, the slot is bound
 again with a new key and the next round starts. The memory latency is 8 to 16
 cycles, and 30,000 cycles are recorded after 1,000 cycles of warm-up. Port 0
-floods the engine. The grant monitor decides, and ports 1 to 3 must each
-receive at least 0.90 of their shares in every window.
+floods the engine, and ports 1 to 3 must each receive at least 0.90 of their
+shares in every window.
 
 ``top_cap_slots`` sets the port weights to 1, 4, 1 and 1. Port 0 keeps three
 partial writes of slot 32 waiting, and ports 2 and 3 three reads each of slots
 41 and 42. Port 1 keeps three reads waiting, rotating over slots 33 and 34
 (domain 2, weight 1, read cap 1). The memory latency is 8 to 16 cycles, and
 20,000 cycles are recorded after 1,000 cycles of warm-up. The run is repeated
-with port 1 rotating over slots 33 to 40. Port 1 is owed 4/7 of a MAC slot in
-every cycle in which one of its slots has room and a waiting read, and it must
-receive at least 0.90 of that in every window of both runs.
+with port 1 rotating over slots 33 to 40. Port 1 has work while one of its
+slots has room and a waiting read, and is backlogged from that read's earliest
+grant, four cycles after the R handshake that returned the room. Every port
+must receive at least 0.90 of its share in every window of both runs.
 
-A cap of 1 makes the figure depend on where each grant is placed, so the test
-places the grants of port 1 in two ways. From the downstream AR, as above, a
-grant can only be placed late. From the grant monitor, the grant of a slot's
-read is placed two cycles after the pick of that slot's Read list, the picks
-being paired with the reads of the slot in arrival order. The second placement
-decides, and the test fails when a downstream AR follows it by fewer than 12
-cycles. The test also prints the grant monitor's own share, which counts a read
-as outstanding from its pick to ``ingress_arb_rdone_valid`` and is therefore
-never below the handshake figure, and the mean and least number of cycles from
-the R handshake of a slot's read to the grant of the next read of that slot.
+``top_cap_slots_return`` binds slots 5 to 8 to domains 0 to 3 with weight 1 and
+caps of 255 for ports 0 to 3, and slots 40 to 47 to domain 1 with weight 1, a
+read cap of 1 and a write cap of 255 for port 1, all with keys. The port
+weights are 1, 4, 1 and 1 and the maintenance source is idle. The memory
+answers reads 8 to 16 cycles after their AR and writes 10 to 40 cycles after
+their AW, returning due lines in any order. Port 0 keeps three partial writes
+of slot 5 waiting, ports 2 and 3 three reads each of slots 7 and 8, and port 1
+three reads that take slots 40 to 47 and IDs 0 to 7 in turn. Every line is read
+once. After 500 cycles, 14,000 cycles are measured, and every port must receive
+at least 0.90 of its share in its worst window. The test prints a histogram of
+the cycles from the R handshake that returned a slot's room to the grant of the
+read of port 1 that waited for it.
 
-With the current arbiter, seeds 307, 308 and 309 (``make test``) give the
-figures below. ``top_cap_slots`` fails and is listed in
-``dv/known_issues.txt``. There a read that waits when its slot's room returns is
-granted 5.0 cycles after the R handshake on average with two slots and 7.4 with
-eight, and 4 at the least. The earliest grant after an answer bounds the
-figure at about 0.58 (see the cap room in ``doc/design.rst``, Arbiter).
+Both tests print the mean and least of those cycles. With the current arbiter,
+seeds 307, 308, 309 and 318 (``make test``) give the lowest shares below.
+``top_cap_slots`` and ``top_cap_slots_return`` fail and are listed in
+``dv/known_issues.txt``. A read of port 1 waiting when its slot's room returns
+is granted 5.0 cycles after the R handshake on average with two slots, 7.3 with
+eight and 7.4 in ``top_cap_slots_return`` (7 cycles in 700 of its 1,867 reads),
+and 4 at the least. Port 1 is thus backlogged for about three cycles for each
+read it receives, at 4/7 of a MAC slot per cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+   :widths: 30 35 35
 
    * - Test
-     - Grant monitor
-     - Handshakes
+     - Grants from the picks
+     - Grants from the handshakes
    * - ``top_refusal_debt``
-     - 0.972, and 0.977 in the window after the switch
-     - 0.760, and 0.778 in the window after the switch
+     - 1.042 (port 1), and 1.047 in the window after the switch
+     - 1.042
    * - ``top_refusal_closing``
-     - 0.983 (port 2)
+     - 0.985 (port 2)
      - 0.985
    * - ``top_cap_slots``, 2 slots
-     - 0.868
-     - 0.351, the same with both placements
+     - 1.046 (ports 2 and 3), port 1 1.711
+     - the same
    * - ``top_cap_slots``, 8 slots
-     - 0.476
-     - 0.332, the same with both placements
-
-The handshake figure of ``top_refusal_debt`` lies below the monitor's because
-ports 0 and 2, held by their 16 write trackers, have most of their partial
-writes granted within a few cycles of their earliest grant and count as
-backlogged in about half of the cycles.
+     - 0.608 (port 1)
+     - the same
+   * - ``top_cap_slots_return``
+     - 0.578 (port 1)
+     - the same
 
 Correction search
 -----------------

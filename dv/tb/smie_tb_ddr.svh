@@ -36,6 +36,12 @@ class smie_ddr_model;
   int                            read_latency                            = 40;
   int                            write_latency                           = 40;
   int                            jitter                                  = 0;
+
+  // spread of the write latency, -1 taking the read spread, and a write latency counted from
+  // the AW handshake rather than from the cycle in which address and data are both in
+  int                            write_jitter                            = -1;
+  bit                            write_from_aw;
+
   bit                            out_of_order                            = 1'b1;
   int                            arready_pct                             = 100;
   int                            awready_pct                             = 100;
@@ -179,8 +185,8 @@ class smie_ddr_model;
     return ready[$urandom_range(ready.size()-1)];
   endfunction
 
-  function longint delay(int latency);
-    return ctl.cycle + longint'(latency) + (jitter > 0 ? longint'($urandom_range(jitter)) : 0);
+  function longint delay(int latency, int spread);
+    return ctl.cycle + longint'(latency) + (spread > 0 ? longint'($urandom_range(spread)) : 0);
   endfunction
 
   task run();
@@ -207,7 +213,7 @@ class smie_ddr_model;
         smie_ddr_op op = new();
         op.id   = vif.arid;
         op.line = vif.araddr[39:6];
-        op.due  = delay(read_latency);
+        op.due  = delay(read_latency, jitter);
         op.start_cycle = ctl.cycle;
         if (hold_cycles.exists(op.line)) begin
           if (hold_skip[op.line] > 0) begin
@@ -301,7 +307,8 @@ class smie_ddr_model;
         history[op.line].push_back(
             $sformatf("@%0d dn write lands id %0d data %h", ctl.cycle, op.id, l.data[63:0]));
         land_cycles[op.line].push_back(ctl.cycle);
-        op.due = delay(write_latency);
+        op.due = delay(write_latency, write_jitter >= 0 ? write_jitter : jitter);
+        if (write_from_aw) op.due -= ctl.cycle - op.start_cycle;
         writes.push_back(op);
       end
 

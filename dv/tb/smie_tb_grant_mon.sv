@@ -1,14 +1,9 @@
 `timescale 1ns / 1ps
 
-// Backlog, owed and received MAC slots of every source, from the arbiter's ports alone. An
-// entry counts as waiting from the cycle after its append, since arrival is not visible here.
-// The specification counts a request from ten cycles after its arrival, its earliest grant. An
-// arrival merged at once is therefore counted seven cycles early, and one that waits more than
-// seven cycles for the merge or is woken after a predecessor is counted late. The late figures
-// count a merged entry (lanes M0 and M1) only from five cycles after its append, which is still
-// three cycles early for an arrival merged at once.
-// A refusal counts as one MAC slot received, and a queued entry that would be refused counts as
-// backlog.
+// Picks and received MAC slots of every source, from the arbiter's ports alone. The share
+// tests place the grants of the ports' requests from the pick log. The maintenance source is not
+// seen at the ports, so it counts as waiting while one of its lists holds an entry that could be
+// picked, from the cycle after the append. A refusal counts as one MAC slot received.
 /* verilator lint_off UNUSEDSIGNAL */
 module smie_tb_grant_mon
   import smie_pkg::*;
@@ -38,19 +33,13 @@ module smie_tb_grant_mon
     input logic       arb_optable_pick_refuse
 );
   localparam int unsigned NUM_APPEND_LANES = 3;
-  localparam int unsigned LANE_W = 0;
-  localparam int unsigned MERGE_DELAY = 5;
 
-  // first late-counted cycle of every entry, in append order, which is the order of its picks
   longint cycle;
-  longint entries     [NUM_LISTS][$];
-  int     out_rd      [NUM_SLOTS];
-  int     out_wr      [NUM_SLOTS];
-  real    owed_total  [NUM_SRCS];
-  real    late_total  [NUM_SRCS];
-  longint got_total   [NUM_SRCS];
-  longint busy_total  [NUM_SRCS];
-  longint late_busy   [NUM_SRCS];
+  int     entries    [NUM_LISTS];
+  int     out_rd     [NUM_SLOTS];
+  int     out_wr     [NUM_SLOTS];
+  longint got_total  [NUM_SRCS];
+  longint maint_total;
 
   initial begin
     present = 1'b1;
@@ -59,7 +48,7 @@ module smie_tb_grant_mon
   end
 
   function automatic void clear();
-    for (int l = 0; l < NUM_LISTS; l++) entries[l].delete();
+    for (int l = 0; l < NUM_LISTS; l++) entries[l] = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       out_rd[s] = 0;
       out_wr[s] = 0;
@@ -104,11 +93,6 @@ module smie_tb_grant_mon
     return out_wr[slot] < int'(keystore_arb_slot_max_wr[slot]);
   endfunction
 
-  function automatic bit waits_late(int list);
-    foreach (entries[list][n]) if (entries[list][n] <= cycle) return 1'b1;
-    return 1'b0;
-  endfunction
-
   // MAC slots of a normal pick, two for a partial write and none for a raw read
   function automatic int cost_of(int list);
     if (class_of(list) != int'(CLASS_PARTIAL)) return 1;
@@ -127,79 +111,41 @@ module smie_tb_grant_mon
     unready_picks++;
   endfunction
 
-  // one cycle of backlog, owed and received MAC slots
+  // one cycle of picks, received MAC slots and maintenance entries
   function automatic void record(bit live);
-    bit now [NUM_SRCS];
-    bit late[NUM_SRCS];
-    int weight_now = 0;
-    int weight_late = 0;
     int pick = int'(list_index(arb_optable_pick_list));
-    bit normal = live && arb_optable_pick_valid === 1'b1 && arb_optable_pick_refuse === 1'b0 &&
-        !arb_optable_pick_list.refuse;
+    bit picked = live && arb_optable_pick_valid === 1'b1;
+    bit normal = picked && arb_optable_pick_refuse === 1'b0 && !arb_optable_pick_list.refuse;
+    bit maint = 1'b0;
     if (first_cycle < 0) begin
       first_cycle = cycle;
-      for (int s = 0; s < NUM_SRCS; s++) begin
-        owed_total[s] = 0.0;
-        late_total[s] = 0.0;
-        got_total[s]  = 0;
-        busy_total[s] = 0;
-        late_busy[s]  = 0;
-      end
+      for (int s = 0; s < NUM_SRCS; s++) got_total[s] = 0;
+      maint_total = 0;
     end
 
-    // backlog
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      now[s]  = 1'b0;
-      late[s] = 1'b0;
-    end
     if (live)
       for (int l = 0; l < int'(NUM_LISTS); l++)
-        if (entries[l].size() != 0 && grantable(l)) begin
-          now[src_of(l)] = 1'b1;
-          if (waits_late(l)) late[src_of(l)] = 1'b1;
-        end
+        if (entries[l] != 0 && src_of(l) == int'(SRC_MAINT) && grantable(l)) maint = 1'b1;
+    maint_total += longint'(maint);
 
-    // owed
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      if (now[s]) weight_now += int'(regs_arb_src_weight[s]);
-      if (late[s]) weight_late += int'(regs_arb_src_weight[s]);
-    end
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      if (now[s] && weight_now > 0)
-        owed_total[s] += real'(regs_arb_src_weight[s]) / real'(weight_now);
-      if (late[s] && weight_late > 0)
-        late_total[s] += real'(regs_arb_src_weight[s]) / real'(weight_late);
-      busy_total[s] += longint'(now[s]);
-      late_busy[s]  += longint'(late[s]);
-    end
-
-    // received
     for (int lane = 0; lane < int'(NUM_APPEND_LANES); lane++)
-      if (live && optable_arb_append_valid[lane] === 1'b1) begin
-        int list = int'(list_index(optable_arb_append_list[lane]));
-        appends[lane]++;
-        append_cycle[src_of(list)].push_back(cycle);
-      end
-    if (live && arb_optable_pick_valid === 1'b1) begin
+      if (live && optable_arb_append_valid[lane] === 1'b1) appends[lane]++;
+    if (picked) begin
+      smie_pick_t entry;
+      entry.cycle       = cycle;
+      entry.src         = src_of(pick);
+      entry.slot        = slot_of(pick);
+      entry.class_index = class_of(pick);
+      entry.refused     = !normal;
+      pick_log.push_back(entry);
       picks++;
       if (!normal) refusals++;
-    end
-    if (normal) begin
-      got_total[src_of(pick)] += longint'(cost_of(pick));
-      check_pick(pick);
-      if (src_of(pick) != int'(SRC_MAINT) && class_of(pick) == int'(CLASS_READ))
-        read_picks[slot_of(pick)].push_back(cycle);
-    end else if (live && arb_optable_pick_valid === 1'b1) begin
-      got_total[src_of(pick)] += 1;
+      got_total[src_of(pick)] += normal ? longint'(cost_of(pick)) : 1;
+      if (normal) check_pick(pick);
     end
 
-    for (int s = 0; s < NUM_SRCS; s++) begin
-      owed[s].push_back(owed_total[s]);
-      owed_late[s].push_back(late_total[s]);
-      received[s].push_back(got_total[s]);
-      backlog[s].push_back(busy_total[s]);
-      backlog_late[s].push_back(late_busy[s]);
-    end
+    for (int s = 0; s < NUM_SRCS; s++) received[s].push_back(got_total[s]);
+    maint_queued.push_back(maint_total);
   endfunction
 
   // list contents and outstanding counts at the end of the cycle
@@ -207,8 +153,8 @@ module smie_tb_grant_mon
     if (arb_optable_pick_valid === 1'b1) begin
       int list = int'(list_index(arb_optable_pick_list));
       bit normal = arb_optable_pick_refuse === 1'b0 && !arb_optable_pick_list.refuse;
-      if (entries[list].size() == 0) fault($sformatf("pick of list %0d, which holds no entry", list));
-      else void'(entries[list].pop_front());
+      if (entries[list] == 0) fault($sformatf("pick of list %0d, which holds no entry", list));
+      else entries[list]--;
       if (normal && src_of(list) != int'(SRC_MAINT)) begin
         if (class_of(list) == int'(CLASS_READ)) out_rd[slot_of(list)]++;
         else out_wr[slot_of(list)]++;
@@ -228,11 +174,9 @@ module smie_tb_grant_mon
       end
     end
 
-    // lane W appends ahead of the merge lanes in one list
     for (int lane = 0; lane < int'(NUM_APPEND_LANES); lane++)
       if (optable_arb_append_valid[lane] === 1'b1)
-        entries[list_index(optable_arb_append_list[lane])].push_back(
-            lane == int'(LANE_W) ? cycle + 1 : cycle + longint'(MERGE_DELAY));
+        entries[list_index(optable_arb_append_list[lane])]++;
   endfunction
 
   always @(posedge clk) begin

@@ -11,8 +11,12 @@ package smie_tb_pkg;
   typedef class smie_env;
   typedef class smie_tests;
 
-  // cycles from the arrival of a request to its earliest grant
+  // earliest grant of a request after each event it waits for
   localparam int ARRIVAL_TO_GRANT = 10;
+  localparam int ROOM_TO_GRANT = 4;
+  localparam int ID_GRANT_TO_GRANT = 8;
+  localparam int LINE_R_TO_GRANT = 11;
+  localparam int LINE_B_TO_GRANT = 12;
 
   `include "smie_tb_aes.svh"
   `include "smie_tb_model.svh"
@@ -22,6 +26,7 @@ package smie_tb_pkg;
   `include "smie_tb_apb.svh"
   `include "smie_tb_scoreboard.svh"
   `include "smie_tb_env.svh"
+  `include "smie_tb_meter.svh"
   `include "smie_tb_tests.svh"
   `include "smie_tb_tests_order.svh"
   `include "smie_tb_tests_perf.svh"

@@ -176,6 +176,10 @@ class smie_tests;
         smie_cap_slots_test t = new(name);
         return t;
       end
+      "top_cap_slots_return": begin
+        smie_cap_slots_return_test t = new(name);
+        return t;
+      end
       "top_write_share": begin
         smie_write_share_test t = new(name);
         return t;

@@ -1,368 +1,3 @@
-// an upstream request, with its grant placed from the first handshake it causes
-class smie_rate_op;
-  int              port;
-  int              slot;
-  int              kind;
-  int              cost;
-  int              id;
-  bit              is_write;
-  smie_line_addr_t line;
-  longint          arrival;
-  longint          first     = -1;
-  longint          answer    = -1;
-  longint          grant     = -1;
-  bit      [  1:0] resp;
-endclass
-
-// weighted shares of the ports per cycle, taken from the upstream and downstream handshakes
-class smie_rate_meter;
-  localparam int READ = 0;
-  localparam int WRITE = 1;
-  localparam int PARTIAL = 2;
-  localparam int REFUSED = 3;
-  localparam longint FAR = longint'(1) << 60;
-
-  smie_env         env;
-  int              weights      [4]   = '{1, 1, 1, 1};
-  int              caps         [4]   = '{0, 0, 0, 0};
-  int              write_caps   [4]   = '{0, 0, 0, 0};
-  int              window             = 10000;
-  int              lag          [4]   = '{12, 39, 12, 3};
-  int              quickest     [4]   = '{-1, -1, -1, -1};
-  int              slot_cap     [int];
-  int              slot_port    [int];
-  longint          slot_grants  [int][$];
-  int              grant_offset       = 2;
-  bit              charge_refusals;
-  int              residency    [4]   = '{-1, -1, -1, -1};
-  bit              recording;
-  smie_rate_op     ops          [$];
-  smie_rate_op     open         [4][2][int][$];
-  smie_rate_op     by_line      [smie_line_addr_t];
-  int              unmatched;
-
-  longint          first_cycle;
-  int              span;
-  bit              normal_ready [4][];
-  bit              refusal_ready[4][];
-  bit              room         [4][];
-  bit              write_room   [4][];
-  int              got          [4][];
-  int              refused_got  [4][];
-
-  function new(smie_env environment);
-    env = environment;
-  endfunction
-
-  function void arrive(smie_sb_txn t);
-    smie_rate_op op;
-    if (!recording) return;
-    op = new();
-    op.port = t.port;
-    op.slot = t.slot;
-    op.is_write = t.is_write;
-    op.id = int'(t.id);
-    op.line = t.line;
-    op.arrival = t.arrival_cycle;
-    if (t.len != 0 || t.exp.refused) op.kind = REFUSED;
-    else if (!t.is_write) op.kind = READ;
-    else if (t.strb != '1) op.kind = PARTIAL;
-    else op.kind = WRITE;
-    op.cost = op.kind == REFUSED ? 0 : (op.kind == PARTIAL ? 2 : 1);
-    ops.push_back(op);
-    open[t.port][t.is_write][op.id].push_back(op);
-    if (op.kind != REFUSED) by_line[op.line] = op;
-  endfunction
-
-  function void answered(int port, bit is_write, int id, bit [1:0] resp);
-    if (!open[port][is_write].exists(id) || open[port][is_write][id].size() == 0) return;
-    open[port][is_write][id][0].answer = env.ctl.cycle;
-    open[port][is_write][id][0].resp = resp;
-    void'(open[port][is_write][id].pop_front());
-  endfunction
-
-  task monitor();
-    forever begin
-      @(negedge env.ctl.clk);
-      if (env.ctl.rst_n !== 1'b1 || !recording) continue;
-      for (int p = 0; p < 4; p++) begin
-        if (env.up_vif[p].rvalid === 1'b1 && env.up_vif[p].rready === 1'b1 &&
-            env.up_vif[p].rlast === 1'b1)
-          answered(p, 1'b0, int'(env.up_vif[p].rid), env.up_vif[p].rresp);
-        if (env.up_vif[p].bvalid === 1'b1 && env.up_vif[p].bready === 1'b1)
-          answered(p, 1'b1, int'(env.up_vif[p].bid), env.up_vif[p].bresp);
-      end
-    end
-  endtask
-
-  function void clear();
-    ops.delete();
-    by_line.delete();
-    for (int p = 0; p < 4; p++) begin
-      open[p][0].delete();
-      open[p][1].delete();
-    end
-  endfunction
-
-  function void take_first(smie_ddr_op transfer);
-    smie_rate_op op;
-    if (!by_line.exists(transfer.line)) return;
-    op = by_line[transfer.line];
-    if (transfer.start_cycle < op.arrival) return;
-    if (op.first < 0 || transfer.start_cycle < op.first) op.first = transfer.start_cycle;
-  endfunction
-
-  // The first handshake of a request is its downstream AR (read, partial write), its downstream
-  // AW (full write) or its upstream answer (refusal), which the specification places 12, 39 and
-  // 3 cycles after the grant on an idle engine. Every grant is placed that far before it.
-  // A request that was answered with SLVERR and never reached the memory was refused, also
-  // when the scoreboard allowed either outcome.
-  function void match();
-    int taken[int];
-    foreach (env.ddr.rd_trace[i]) take_first(env.ddr.rd_trace[i]);
-    foreach (env.ddr.wr_trace[i]) take_first(env.ddr.wr_trace[i]);
-    unmatched = 0;
-    foreach (ops[n]) begin
-      if (ops[n].kind != REFUSED && ops[n].first < 0 && ops[n].answer >= 0 &&
-          ops[n].resp == 2'b10) begin
-        ops[n].kind = REFUSED;
-        ops[n].cost = 0;
-      end
-      if (ops[n].kind == REFUSED) ops[n].first = ops[n].answer;
-      if (ops[n].first < 0) unmatched++;
-      ops[n].grant = ops[n].first < 0 ? FAR : ops[n].first - longint'(lag[ops[n].kind]);
-
-      // grants taken from elsewhere, in arrival order per slot
-      if (ops[n].kind == READ && slot_grants.exists(ops[n].slot)) begin
-        int k = taken.exists(ops[n].slot) ? taken[ops[n].slot] : 0;
-        ops[n].grant = k < slot_grants[ops[n].slot].size() ?
-            slot_grants[ops[n].slot][k] + longint'(grant_offset) : FAR;
-        taken[ops[n].slot] = k + 1;
-      end
-    end
-  endfunction
-
-  function void calibrated(int kind);
-    if (ops.size() != 1 || ops[0].first < 0) begin
-      env.error($sformatf("calibration of request kind %0d: %0d requests, first handshake %0d",
-                          kind, ops.size(), ops.size() > 0 ? ops[0].first : -1));
-      return;
-    end
-    quickest[kind] = int'(ops[0].first - ops[0].arrival);
-    if (ops[0].answer >= 0) residency[kind] = int'(ops[0].answer - ops[0].arrival);
-    if (quickest[kind] < lag[kind] + ARRIVAL_TO_GRANT)
-      env.error($sformatf("request kind %0d alone reached its first handshake %0d cycles after arrival, before the %0d of the specification",
-                          kind, quickest[kind], lag[kind] + ARRIVAL_TO_GRANT));
-  endfunction
-
-  // a span of cycles clipped to the record, as indices
-  function bit clip(longint lo, longint hi, output int first, output int last);
-    if (lo < first_cycle) lo = first_cycle;
-    if (hi > first_cycle + span) hi = first_cycle + span;
-    first = int'(lo - first_cycle);
-    last = int'(hi - first_cycle);
-    return lo < hi;
-  endfunction
-
-  function void analyse(longint from, longint to);
-    int pending[4][2][];
-    int refusing[4][];
-    int outstanding[4][2][];
-    int slot_pending[int][];
-    int slot_outstanding[int][];
-    match();
-    first_cycle = from;
-    span = int'(to - from);
-    foreach (slot_cap[s]) begin
-      slot_pending[s] = new[span + 1];
-      slot_outstanding[s] = new[span + 1];
-    end
-    for (int p = 0; p < 4; p++) begin
-      for (int w = 0; w < 2; w++) begin
-        pending[p][w] = new[span + 1];
-        outstanding[p][w] = new[span + 1];
-      end
-      refusing[p] = new[span + 1];
-      normal_ready[p] = new[span];
-      refusal_ready[p] = new[span];
-      room[p] = new[span];
-      write_room[p] = new[span];
-      got[p] = new[span];
-      refused_got[p] = new[span];
-    end
-
-    foreach (ops[n]) begin
-      smie_rate_op op = ops[n];
-      longint due = op.arrival + longint'(ARRIVAL_TO_GRANT);
-      bit capped = op.kind != REFUSED && slot_cap.exists(op.slot);
-      int lo, hi;
-      if (clip(due, op.grant, lo, hi)) begin
-        if (op.kind == REFUSED) begin
-          refusing[op.port][lo]++;
-          refusing[op.port][hi]--;
-        end else if (capped) begin
-          slot_pending[op.slot][lo]++;
-          slot_pending[op.slot][hi]--;
-        end else begin
-          pending[op.port][op.is_write][lo]++;
-          pending[op.port][op.is_write][hi]--;
-        end
-      end
-      if (op.kind != REFUSED &&
-          clip(op.grant + 1, op.answer < 0 ? FAR : op.answer + 1, lo, hi)) begin
-        outstanding[op.port][op.is_write][lo]++;
-        outstanding[op.port][op.is_write][hi]--;
-        if (capped && !op.is_write) begin
-          slot_outstanding[op.slot][lo]++;
-          slot_outstanding[op.slot][hi]--;
-        end
-      end
-      if (op.grant >= from && op.grant < to) begin
-        if (op.kind == REFUSED) begin
-          refused_got[op.port][op.grant-from]++;
-          if (charge_refusals) got[op.port][op.grant-from]++;
-        end else begin
-          got[op.port][op.grant-from] += op.cost;
-        end
-      end
-    end
-
-    // reads under the read cap, writes under the write cap
-    for (int p = 0; p < 4; p++) begin
-      int waiting[2] = '{0, 0};
-      int busy[2] = '{0, 0};
-      int refusals = 0;
-      for (int i = 0; i < span; i++) begin
-        for (int w = 0; w < 2; w++) begin
-          waiting[w] += pending[p][w][i];
-          busy[w] += outstanding[p][w][i];
-        end
-        refusals += refusing[p][i];
-        room[p][i] = caps[p] == 0 || busy[0] < caps[p];
-        write_room[p][i] = write_caps[p] == 0 || busy[1] < write_caps[p];
-        normal_ready[p][i] = (waiting[0] > 0 && room[p][i]) ||
-            (waiting[1] > 0 && write_room[p][i]);
-        refusal_ready[p][i] = refusals > 0;
-      end
-    end
-
-    // a port with capped slots is ready while one of them has a read waiting and room
-    foreach (slot_cap[s]) begin
-      int waiting = 0;
-      int busy = 0;
-      for (int i = 0; i < span; i++) begin
-        waiting += slot_pending[s][i];
-        busy += slot_outstanding[s][i];
-        if (waiting > 0 && busy < slot_cap[s]) normal_ready[slot_port[s]][i] = 1'b1;
-      end
-    end
-  endfunction
-
-  function void cap_slot(int port, int slot, int cap);
-    slot_cap[slot] = cap;
-    slot_port[slot] = port;
-  endfunction
-
-  function bit ready(int p, int i);
-    return normal_ready[p][i] || refusal_ready[p][i];
-  endfunction
-
-  // MAC slots owed to port p in cycle i, or to its normal requests alone, whose slot of weight
-  // slot_weight shares the port's grants with refusals of weight refusal_weight
-  function real owed_at(int p, int i, bit normal_only = 1'b0, int slot_weight = 1,
-                        int refusal_weight = 0);
-    int total = 0;
-    real share;
-    if (!ready(p, i)) return 0.0;
-    for (int q = 0; q < 4; q++) if (ready(q, i)) total += weights[q];
-    share = real'(weights[p]) / real'(total);
-    if (!normal_only) return share;
-    if (!normal_ready[p][i]) return 0.0;
-    if (refusal_ready[p][i])
-      share = share * real'(slot_weight) / real'(slot_weight + refusal_weight);
-    return share;
-  endfunction
-
-  function int ready_cycles(int p, bit normal_only = 1'b0);
-    int n = 0;
-    for (int i = 0; i < span; i++) if (normal_only ? normal_ready[p][i] : ready(p, i)) n++;
-    return n;
-  endfunction
-
-  function int received(int p, int from_index, int length);
-    int n = 0;
-    for (int i = from_index; i < from_index + length; i++) n += got[p][i];
-    return n;
-  endfunction
-
-  function real owed_in(int p, int from_index, int length);
-    real due = 0.0;
-    for (int i = from_index; i < from_index + length; i++) due += owed_at(p, i);
-    return due;
-  endfunction
-
-  function int refused_in(int p, int from_index, int length);
-    int n = 0;
-    for (int i = from_index; i < from_index + length; i++) n += refused_got[p][i];
-    return n;
-  endfunction
-
-  // lowest ratio of received to owed over every window, a run shorter than a window being one
-  function real lowest(int p, output int at, output real owed_low, output int got_low,
-                       input bit normal_only = 1'b0, input int slot_weight = 1,
-                       input int refusal_weight = 0);
-    int length = window < span ? window : span;
-    real owed_sum[] = new[span + 1];
-    int got_sum[] = new[span + 1];
-    real low = 1.0e9;
-    owed_sum[0] = 0.0;
-    got_sum[0] = 0;
-    for (int i = 0; i < span; i++) begin
-      owed_sum[i+1] = owed_sum[i] + owed_at(p, i, normal_only, slot_weight, refusal_weight);
-      got_sum[i+1] = got_sum[i] + got[p][i];
-    end
-    at = 0;
-    owed_low = 0.0;
-    got_low = 0;
-    for (int a = 0; a + length <= span; a++) begin
-      real due = owed_sum[a+length] - owed_sum[a];
-      int seen = got_sum[a+length] - got_sum[a];
-      if (due > 0.0 && real'(seen) / due < low) begin
-        low = real'(seen) / due;
-        at = a;
-        owed_low = due;
-        got_low = seen;
-      end
-    end
-    if (low == 1.0e9) env.error($sformatf("port %0d was owed nothing in any window", p));
-    return low;
-  endfunction
-
-  // fewest MAC slots received by port p in any window
-  function int fewest(int p, output int at);
-    int length = window < span ? window : span;
-    int seen = received(p, 0, length);
-    int low = seen;
-    at = 0;
-    for (int a = 1; a + length <= span; a++) begin
-      seen += got[p][a+length-1] - got[p][a-1];
-      if (seen < low) begin
-        low = seen;
-        at = a;
-      end
-    end
-    return low;
-  endfunction
-endclass
-
-class smie_rate_hook extends smie_sb_hook;
-  smie_rate_meter meter;
-
-  function void arrived(smie_sb_txn t);
-    meter.arrive(t);
-  endfunction
-endclass
-
 // ports kept busy with requests of one slot each, on fresh lines
 class smie_rate_test extends smie_maint_test;
   smie_rate_meter meter;
@@ -398,7 +33,7 @@ class smie_rate_test extends smie_maint_test;
 
   function void start_meter();
     smie_rate_hook hook = new();
-    meter = new(env);
+    meter = new(env, name);
     hook.meter = meter;
     env.sb.hook = hook;
     env.ddr.trace = 1'b1;
@@ -418,7 +53,6 @@ class smie_rate_test extends smie_maint_test;
       default: void'(env.read(port, slot, line, 0));
     endcase
     env.wait_idle();
-    meter.match();
     meter.calibrated(kind);
     $display("%s: request kind %0d alone, first handshake %0d cycles after arrival", name, kind,
              meter.quickest[kind]);
@@ -470,16 +104,18 @@ class smie_rate_test extends smie_maint_test;
   task load(int span, output longint from);
     meter.clear();
     meter.recording = 1'b1;
+    smie_tb_grant_pkg::start();
     start_supply();
     env.cycles(warm);
     from = env.ctl.cycle;
     env.cycles(span);
     stop_supply();
     env.wait_idle();
-    meter.analyse(from, from + span);
+    smie_tb_grant_pkg::stop();
     meter.recording = 1'b0;
+    meter.analyse(from, from + span);
     if (meter.unmatched != 0)
-      env.error($sformatf("%0d requests without a first handshake", meter.unmatched));
+      env.error($sformatf("%0d requests without their memory transfers", meter.unmatched));
   endtask
 
   function void reads_only(int slots[4]);
@@ -506,9 +142,9 @@ class smie_rate_test extends smie_maint_test;
   endfunction
 
   function void show_port(int p, string what, int at, real owed, int seen, real ratio);
-    $display("%s: port %0d weight %0d, %s %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d of %0d cycles",
+    $display("%s: port %0d weight %0d, %s %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d and with work %0d of %0d cycles",
              name, p, meter.weights[p], what, ratio, at, owed, seen, meter.ready_cycles(p),
-             meter.span);
+             meter.work_cycles(p), meter.span);
   endfunction
 endclass
 
@@ -782,20 +418,20 @@ class smie_cap_return_test extends smie_rate_test;
     end
     latency(8, 16);
     start_meter();
-    meter.caps[1] = max_rd;
-    meter.write_caps[1] = max_wr;
   endtask
 
-  // one recorded run, with the lowest share of every port, port 1 owed only while it has room
+  // one recorded run, with the lowest share of every port
   task record(string phase, output real lows[4]);
     int room = 0;
+    int write_room = 0;
     int answers = 0;
     int grants = 0;
     int waited = 0;
     int longest = 0;
     longint from;
     load(span, from);
-    for (int i = 0; i < meter.span; i++) if (meter.room[1][i] && meter.write_room[1][i]) room++;
+    room = meter.room_cycles(slots[1], 1'b0, from, from + span);
+    write_room = meter.room_cycles(slots[1], 1'b1, from, from + span);
 
     // backlogged cycles of port 1 just before each of its grants
     foreach (meter.ops[n]) begin
@@ -804,7 +440,7 @@ class smie_cap_return_test extends smie_rate_test;
       if (op.answer >= from && op.answer < from + span) answers++;
       if (op.grant > from && op.grant < from + span) begin
         int stretch = 0;
-        for (int i = int'(op.grant - from) - 1; i >= 0 && meter.normal_ready[1][i]; i--) stretch++;
+        for (int i = int'(op.grant - from) - 1; i >= 0 && meter.backlog[1][i]; i--) stretch++;
         waited += stretch;
         if (stretch > longest) longest = stretch;
         grants++;
@@ -816,8 +452,8 @@ class smie_cap_return_test extends smie_rate_test;
       lows[p] = meter.lowest(p, at, owed, seen);
       show_port(p, {phase, "lowest share"}, at, owed, seen, lows[p]);
     end
-    $display("%s: %sport 1 under caps of %0d reads and %0d writes had room in %0d of %0d cycles, received %0d MAC slots and was answered every %0.1f cycles",
-             name, phase, max_rd, max_wr, room, span, meter.received(1, 0, span),
+    $display("%s: %sport 1 under caps of %0d reads and %0d writes had read room in %0d and write room in %0d of %0d cycles, received %0d MAC slots and was answered every %0.1f cycles",
+             name, phase, max_rd, max_wr, room, write_room, span, meter.received(1, 0, span),
              real'(span) / real'(answers > 0 ? answers : 1));
     $display("%s: %sport 1 was backlogged for %0.1f cycles on average and %0d at the most before a grant",
              name, phase, real'(waited) / real'(grants > 0 ? grants : 1), longest);
@@ -836,11 +472,10 @@ class smie_cap_return_test extends smie_rate_test;
     write_count[0] = 3;
     partial[0] = 1'b1;
     record("", lows);
-    $display("%s: port 1 lowest share over the cycles with room %0.3f, target at least 0.90",
-             name, lows[1]);
-    if (lows[1] < 0.9)
-      env.error($sformatf("port 1 got %0.3f of the share owed while it had room under its cap, below 0.90",
-                          lows[1]));
+    $display("%s: port 1 lowest share %0.3f, target at least 0.90", name, lows[1]);
+    for (int p = 0; p < 4; p++)
+      if (lows[p] < 0.9)
+        env.error($sformatf("port %0d got %0.3f of its weighted share, below 0.90", p, lows[p]));
     env.sb.hook = null;
     finish();
   endtask
@@ -919,16 +554,6 @@ class smie_write_share_test extends smie_rate_test;
     end
   endtask
 
-  function void show_monitor(int p, string what, longint from, longint to);
-    longint at;
-    real low = smie_tb_grant_pkg::lowest_share(p, from, to, meter.window, at);
-    $display("%s: %s, port %0d weight %0d, grant monitor lowest share %0.3f in the window at +%0d: owed %0.1f, received %0d, backlogged %0d of %0d cycles",
-             name, what, p, weights[p], low, at - from,
-             smie_tb_grant_pkg::owed_in(p, at, at + meter.window),
-             smie_tb_grant_pkg::received_in(p, at, at + meter.window),
-             smie_tb_grant_pkg::backlog_in(p, at, at + meter.window), meter.window);
-  endfunction
-
   // By Little's law the trackers of a port carry 32 reads over the read residency and 16
   // partial writes, two MAC slots each, over the partial write residency
   function void ask_of_others(longint from, longint to);
@@ -957,7 +582,7 @@ class smie_write_share_test extends smie_rate_test;
 
   task run();
     int slots[4] = '{30, 31, 32, 33};
-    longint from, middle, to, at;
+    longint from, middle, to;
     longint residency = 0;
     int writes = 0;
     real lowest;
@@ -990,10 +615,9 @@ class smie_write_share_test extends smie_rate_test;
     end
     meter.clear();
     meter.recording = 1'b1;
+    smie_tb_grant_pkg::start();
     start_supply();
     env.cycles(warm);
-    smie_tb_grant_pkg::start();
-    env.cycles(1);
     from = env.ctl.cycle;
     env.cycles(span);
 
@@ -1005,15 +629,14 @@ class smie_write_share_test extends smie_rate_test;
     join_none
     env.cycles(span);
     to = env.ctl.cycle;
-    env.cycles(2);
-    smie_tb_grant_pkg::stop();
     pausing = 1'b0;
     stop_supply();
     env.wait_idle();
-    meter.analyse(from, to);
+    smie_tb_grant_pkg::stop();
     meter.recording = 1'b0;
+    meter.analyse(from, to);
     if (meter.unmatched != 0)
-      env.error($sformatf("%0d requests without a first handshake", meter.unmatched));
+      env.error($sformatf("%0d requests without their memory transfers", meter.unmatched));
 
     // residency of the full writes of port 2, which bounds the rate its trackers carry
     foreach (meter.ops[n])
@@ -1030,35 +653,39 @@ class smie_write_share_test extends smie_rate_test;
     $display("%s: downstream peak %0d reads and %0d writes in flight", name,
              env.ddr.max_rd_inflight, env.ddr.max_wr_inflight);
     ask_of_others(from, to);
-
-    // port-level placement of the grants, shown beside the monitor
     for (int p = 0; p < 4; p++) begin
       int port_at, seen;
       real owed;
       real low = meter.lowest(p, port_at, owed, seen);
-      show_port(p, "handshake placement lowest share", port_at, owed, seen, low);
+      show_port(p, "grants from the handshakes, lowest share", port_at, owed, seen, low);
     end
 
-    // the grant monitor decides
+    // grants from the picks decide
     if (smie_grant_check(env, name, from, to)) begin
+      int at, seen;
+      real owed;
+      meter.from_picks = 1'b1;
+      meter.analyse(from, middle, 1'b0);
       for (int p = 0; p < 4; p++) begin
-        show_monitor(p, "steady memory", from, middle);
-        show_monitor(p, "pausing memory", middle, to);
-        $display("%s: port %0d received %0d MAC slots in %0d cycles, backlogged in %0d",
-                 name, p, smie_tb_grant_pkg::received_in(p, from, to), to - from,
-                 smie_tb_grant_pkg::backlog_in(p, from, to));
+        real low = meter.lowest(p, at, owed, seen);
+        show_port(p, "steady memory, lowest share", at, owed, seen, low);
       end
-      lowest = smie_tb_grant_pkg::lowest_share(2, from, to, meter.window, at);
+      meter.analyse(middle, to, 1'b0);
+      for (int p = 0; p < 4; p++) begin
+        real low = meter.lowest(p, at, owed, seen);
+        show_port(p, "pausing memory, lowest share", at, owed, seen, low);
+      end
+      meter.analyse(from, to);
+      meter.check_picks();
+      lowest = meter.lowest(2, at, owed, seen);
       for (int p = 0; p < 4; p++)
-        $display("%s: window +%0d, port %0d: owed %0.1f, received %0d, share %0.3f", name,
-                 at - from, p, smie_tb_grant_pkg::owed_in(p, at, at + meter.window),
-                 smie_tb_grant_pkg::received_in(p, at, at + meter.window),
-                 smie_tb_grant_pkg::share(p, at, at + meter.window));
+        $display("%s: window +%0d, port %0d: owed %0.1f, received %0d", name, at, p,
+                 meter.owed_in(p, at, meter.window), meter.received(p, at, meter.window));
       $display("%s: lowest share of port 2 over %0d windows %0.3f (window at +%0d), target at least 0.90",
-               name, to - from - meter.window + 1, lowest, at - from);
+               name, meter.span - meter.window + 1, lowest, at);
       if (lowest < 0.9)
         env.error($sformatf("port 2 got %0.3f of its weighted share in the window at +%0d, below 0.90",
-                            lowest, at - from));
+                            lowest, at));
     end
     env.sb.hook = null;
     finish();

@@ -14,6 +14,7 @@ class smie_fairness_debt_test extends smie_maint_test;
   bit maint_on;
   bit maint_done;
   int init_jobs;
+  smie_rate_meter meter;
 
   function new(string name);
     super.new(name);
@@ -40,17 +41,18 @@ class smie_fairness_debt_test extends smie_maint_test;
     maint_done = 1'b1;
   endtask
 
-  function void show(int src, string what, longint from, longint to);
-    $display("%s: %s, source %0d: owed %0.1f, received %0d, share %0.3f, backlogged %0d of %0d cycles",
-             name, what, src, smie_tb_grant_pkg::owed_in(src, from, to),
-             smie_tb_grant_pkg::received_in(src, from, to),
-             smie_tb_grant_pkg::share(src, from, to), smie_tb_grant_pkg::backlog_in(src, from, to),
-             to - from);
+  function void show(int src, string what, int from_index, int length);
+    real owed = meter.owed_in(src, from_index, length);
+    int seen = meter.received(src, from_index, length);
+    $display("%s: %s, source %0d: owed %0.1f, received %0d, share %0.3f", name, what, src, owed,
+             seen, owed > 0.0 ? real'(seen) / owed : 0.0);
   endfunction
 
   task run();
-    longint start, joined, ready, stop;
+    longint start, joined, stop;
+    int ready;
     bit [31:0] value;
+    smie_rate_hook hook = new();
     env.ddr.trace = 1'b1;
     env.ddr.jitter = 0;
     env.ddr.out_of_order = 1'b0;
@@ -66,11 +68,21 @@ class smie_fairness_debt_test extends smie_maint_test;
     env.apb.read(0, REG_MAINT_WEIGHT, value);
     $display("%s: port weights %0d %0d %0d %0d, maintenance weight %0d", name, weights[0],
              weights[1], weights[2], weights[3], value);
+    meter = new(env, name);
+    meter.weights = weights;
+    meter.maint_weight = int'(value);
+    meter.from_picks = 1'b1;
+    hook.meter = meter;
+    env.sb.hook = hook;
+    fork
+      meter.monitor();
+    join_none
 
     // Port 1 alone, with a short memory latency so that its trackers turn over quickly and it
     // is picked as often as they allow
     env.ddr.read_latency = alone_delay;
     env.ddr.write_latency = alone_delay;
+    meter.recording = 1'b1;
     smie_tb_grant_pkg::start();
     env.cycles(1);
     start = env.ctl.cycle;
@@ -92,43 +104,55 @@ class smie_fairness_debt_test extends smie_maint_test;
       maintenance();
     join_none
     env.cycles(join_limit + span + 2);
-    smie_tb_grant_pkg::stop();
     feeding = '{0, 0, 0, 0};
     maint_on = 1'b0;
     for (int p = 0; p < 4; p++) env.agents[p].drop_unsent();
     stop = env.ctl.cycle;
 
+    // the running init job ends and every request is answered before the shares are worked out
+    while (!maint_done && env.ctl.cycle - stop < 100000) env.cycles(1);
+    if (!maint_done) env.error("the last init job did not end");
+    $display("%s: %0d init jobs of %0d lines", name, init_jobs, init_lines);
+    env.wait_idle();
+    smie_tb_grant_pkg::stop();
+    meter.recording = 1'b0;
+
     if (smie_grant_check(env, name, start, joined + join_limit + span)) begin
+      int alone_cycles = int'(joined - start);
+      int alone_backlog = 0;
+      int joined_index = int'(joined - start);
       real lowest;
-      longint at;
+      int at, seen;
+      real owed;
+      meter.analyse(start, joined + join_limit + span);
+      meter.check_picks();
+      if (meter.unmatched != 0)
+        env.error($sformatf("%0d requests without their memory transfers", meter.unmatched));
+      for (int i = 0; i < alone_cycles; i++) if (meter.backlog[1][i]) alone_backlog++;
       $display("%s: alone, port 1 received %0d MAC slots in %0d cycles and was backlogged in %0d",
-               name, smie_tb_grant_pkg::received_in(1, start, joined), joined - start,
-               smie_tb_grant_pkg::backlog_in(1, start, joined));
-      if (smie_tb_grant_pkg::received_in(1, start, joined) < 2000)
+               name, meter.received(1, 0, alone_cycles), alone_cycles, alone_backlog);
+      if (meter.received(1, 0, alone_cycles) < 2000)
         env.error("port 1 was picked for fewer than 1,000 partial writes alone");
-      ready = smie_tb_grant_pkg::all_backlogged(5'b11101, joined, joined + join_limit);
+      ready = meter.all_backlogged(5'b11101, joined_index, join_limit);
       if (ready < 0) begin
         env.error($sformatf("ports 0, 2 and 3 and the maintenance source were not all backlogged within %0d cycles of joining",
                             join_limit));
       end else begin
         $display("%s: ports 0, 2 and 3 and the maintenance source all backlogged %0d cycles after joining",
-                 name, ready - joined);
-        for (int s = 0; s < 5; s++) show(s, "after joining", ready, ready + span);
-        for (int s = 0; s < 5; s++) show(s, "first window", ready, ready + window);
+                 name, ready - joined_index);
+        for (int s = 0; s < 5; s++) show(s, "after joining", ready, span);
+        for (int s = 0; s < 5; s++) show(s, "first window", ready, window);
         for (int s = 0; s < 4; s++) begin
-          longint low_at;
-          real low = smie_tb_grant_pkg::lowest_share(s, ready, ready + span, window, low_at);
+          int low_at;
+          real low = meter.lowest(s, low_at, owed, seen, 1'b0, 1, 0, ready, ready + span);
           $display("%s: port %0d weight %0d, lowest share %0.3f in the window at +%0d of %0d windows",
                    name, s, weights[s], low, low_at - ready, span - window + 1);
+          if (s == 1) begin
+            lowest = low;
+            at = low_at;
+          end
         end
-        lowest = smie_tb_grant_pkg::lowest_share(1, ready, ready + span, window, at);
-        show(1, $sformatf("lowest window at +%0d", at - ready), at, at + window);
-        begin
-          longint late_at;
-          real late = smie_tb_grant_pkg::lowest_share(1, ready, ready + span, window, late_at, 1'b1);
-          $display("%s: port 1 with a merged arrival counted from five cycles after its append, lowest share %0.3f at +%0d",
-                   name, late, late_at - ready);
-        end
+        show(1, $sformatf("lowest window at +%0d", at - ready), at, window);
         $display("%s: lowest share of port 1 after joining %0.3f, target at least 0.90", name,
                  lowest);
         if (lowest < 0.9)
@@ -136,11 +160,7 @@ class smie_fairness_debt_test extends smie_maint_test;
                               lowest, at - ready));
       end
     end
-
-    // the running init job ends before the memory is compared
-    while (!maint_done && env.ctl.cycle - stop < 100000) env.cycles(1);
-    if (!maint_done) env.error("the last init job did not end");
-    $display("%s: %0d init jobs of %0d lines", name, init_jobs, init_lines);
+    env.sb.hook = null;
     finish();
   endtask
 endclass

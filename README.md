@@ -171,12 +171,10 @@ requirements' figures.
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f3eb5ff, 2026-12-22 | at most 30 minutes | 17.4 minutes, 95.5 CPU minutes (test 38.9, planted faults 50.3), with niced layout, synthesis and gate-level runs beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
-The fairness figures come from a grant monitor bound to the arbiter, which
-counts the picks and the ready-list entries at its ports (`doc/testplan.rst`,
-Fairness). It counts a request as waiting from its append to a ready list,
-where the specification counts it from ten cycles after its arrival, which the
-arbiter does not see. The bounds that `top_fairness` still takes from the port
-handshakes hold the monitor's figure in every window (seed 54).
+The share figures of the table were measured with the definition that divided
+the MAC slot among the backlogged sources alone, each request counted from ten
+cycles after its arrival. `doc/testplan.rst` (Fairness) gives how the tests work
+out the present definition of `doc/interface.rst` and their figures under it.
 
 ### Synthesis
 
@@ -434,39 +432,26 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Three tests are listed.
+pass fails the run until it is removed from the list. Two tests are listed.
 
 - `top_cap_slots` fails and is listed in `dv/known_issues.txt`. Port 1
-  (weight 4) reading through two or eight slots at a read cap of 1 receives
-  0.351 and 0.332 of the share owed over the cycles in which one of its slots
-  has room and a waiting read (seed 309). Every returned place leaves the port
-  backlogged for at least three cycles before its earliest grant, which holds a
-  port of weight 4 of 7 to about 0.58 under the specification's definition
+  (weight 4) reading through eight slots at a read cap of 1 receives 0.608 of
+  its share in its worst window (seed 309), and 1.711 with two slots. A read
+  waiting when its slot's room returns is granted 7.3 cycles after the R
+  handshake on average, while its earliest grant is 4 cycles after it, so the
+  port is backlogged for about three cycles for each read it receives
   (`doc/design_review.rst`, row 86).
-- `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
-  reads alone, ports 0 to 2 receive 0.592 of their shares in their worst
-  windows (seed 303). Port 3 is held by its 32 read trackers, and most of its
-  reads are granted within a few cycles of the tenth cycle after arrival, when
-  they first count as waiting. It counts as backlogged in 9,730 of the 20,000
-  cycles and receives 1.99 of the share owed to it, and in the other cycles
-  ports 0 to 2 are owed a third of a MAC slot each. Counted from seven cycles
-  after acceptance, the definition the specification held before, the lowest
-  share was 0.972.
-- `top_write_share` fails and is listed. Port 2 (weight 2) sending only full
-  writes beside three ports whose reads and partial writes keep the MAC input
-  busy receives 0.738 of its share in its worst window with a memory that
-  pauses its reads, and 0.824 with a steady memory (seed 315), against 0.90.
-  These figures come from the grant monitor, which counts a request as waiting
-  from its append to a ready list, seven cycles before the specification's ten
-  cycles after arrival for a request merged at once, so they rest on that
-  count. Counted at the ports from
-  ten cycles after arrival, port 2 receives 0.882.
-- `top_fairness` reads its figure from a grant monitor bound to the arbiter,
-  which counts a request as waiting from its append to a ready list, where the
-  specification counts it from ten cycles after its arrival, so a request
-  merged at once is counted seven cycles early. The bounds that the test takes
-  from the port handshakes, counted as the specification counts, hold the
-  monitor's figure in every window.
+- `top_cap_slots_return` fails and is listed. The same port on slots 40 to 47
+  beside ports at caps of 255 receives 0.578 of its share (seed 318), with its
+  reads granted 7.4 cycles after the R handshake that returned their room on
+  average.
+- The arbitration section of `doc/interface.rst` holds a request to eight
+  cycles after the grant of its same-ID predecessor of another slot or class
+  only when it was merged before that grant, while the share definition lists
+  that grant among the events of the earliest grant without the condition. The
+  ports do not show the merge, so the share tests count grants sooner than
+  eight cycles after such a grant without failing on them (14 in `top_fairness`,
+  seed 54, each five to seven cycles after the predecessor's grant).
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
