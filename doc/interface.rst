@@ -481,7 +481,8 @@ earliest grant of a request is the latest of these cycles:
      - 10 cycles later
    * - Upstream R or B handshake that returns its room under the slot's cap
      - 4 cycles later
-   * - Grant of a same-ID predecessor of another slot or class
+   * - Grant of a same-ID predecessor of another slot or class, for a request
+       merged before that grant
      - 8 cycles later
    * - Downstream R of a same-line read predecessor
      - 11 cycles later
