@@ -63,6 +63,7 @@ SYN_MACROS_smie_rverify = syn/macros_smie_rverify.tcl
 # no margin, repair hold at the clock tree and global routing stages with this margin in ps, so
 # that the routed wires leave the slack positive. Their setup slack is many times the margin.
 SYN_HOLD_smie_keystore = 20
+SYN_HOLD_smie_rverify = 20
 
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
