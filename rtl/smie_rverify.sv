@@ -30,6 +30,12 @@ module smie_rverify
     output smie_fault_t                rverify_faultq_record
 );
 
+  // response buffer banks, one per port pair
+  localparam int unsigned RBUF_BANK_PORTS = 2;
+  localparam int unsigned RBUF_BANKS = NUM_PORTS / RBUF_BANK_PORTS;
+  localparam int unsigned RBUF_BANK_DEPTH = RBUF_BANK_PORTS * NUM_RD_TRK;
+  localparam int unsigned RBUF_BANK_IDX_W = 1 + RD_TRK_W;
+
   typedef struct packed {
     logic [RESP_W-1:0] resp;
     logic              poison;

@@ -1,6 +1,9 @@
 module smie_rverify_chk
   import smie_pkg::*;
-(
+#(
+    parameter int unsigned RBUF_BANKS      = 2,
+    parameter int unsigned RBUF_BANK_IDX_W = 1 + RD_TRK_W
+) (
     input logic                                                clk,
     input logic                                                rst_n,
     input logic                                                mac_out_valid,
