@@ -347,7 +347,8 @@ usable), and completes.
 
 Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
 the merge, wake and grant stage valid bits, and, in the arbiter, the list
-counts, candidate registers of a0, a1 and a2, the pick history, pointers,
+counts, candidate registers of a0, a1 and a2, the answer registers with the
+appends of the previous cycle that they subtract, the pick history, pointers,
 deficits, meter, credit and cap counters. The head, tail, next and entry field
 tables need no reset, because only entries and lists marked valid, queued or
 nonempty are read.
@@ -387,9 +388,12 @@ Stage  Inputs                               Output register
 a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
-a2     Source candidates, the picks of      ``pick_q``
-       the last three cycles, the answers
-       of this cycle
+a1     Answers of this cycle, counts, cap   Two answer registers per port
+       room as registered, next cap counts  source (8)
+a2     Source candidates, answer            ``pick_q``
+       registers, the picks of the last
+       three cycles, the answers of this
+       cycle
 =====  ===================================  =====================================
 
 In a0 every slot leaf marks each nonempty list as a refusal, normal or late
@@ -429,9 +433,9 @@ registered room the same pick comes three cycles later, after a0 and a1. A
 late candidate is offered only when its group or source has no other
 candidate, so it never displaces one. A group with several late slots turns
 round robin over them, so with several capped slots of one source the slot
-held in a2 is not necessarily the one whose answer comes next. The others take
-the path through a0 and are offered as normal candidates with no preference
-over the other slots of their source.
+held in a2 is often not the one whose answer comes next. The answer registers
+described below bring every other returned place of a port source to a2 one
+cycle after the answer.
 
 Each slot has two cap counts of 8 bits, ``cap_rd_count_q`` for reads under
 ``max_rd`` and ``cap_wr_count_q`` for OP_WRITE and OP_PWRITE under ``max_wr``.
@@ -463,14 +467,61 @@ candidate of the slot that a2 holds can be picked in T+1, and a0 sees the room
 in T+2. ``smie_arb_chk`` asserts that the answers never take a count below zero
 and that a counted pick finds its count below the cap in force at the pick.
 
-The earliest grant after an answer follows from this. With the handshake in T,
-the pick in T+1 and the grant two stages after ``pick_q`` in T+4, a port whose
-place under a cap returns is backlogged under the share definition of
-``doc/interface.rst`` for at least L = 3 cycles before it is granted. A port of
-weight fraction f that receives c MAC slots for each returned place can
-therefore receive at most c / (L x f) of the share it is owed. Reads reach 0.90
-of their share this way only up to f = 0.37, and a port of weight 4 of 7 that
-reads through slots at a read cap of 1 is held to about 0.58.
+Each port source has two answer registers, ``answer_rd_cand_a2_q`` for reads and
+``answer_wr_cand_a2_q`` for writes, loaded beside a1 from the answers of each
+cycle. The read register of a source takes the first read answer of the cycle,
+from its own port first and then in port order, whose slot had no read room as
+registered for a0 (``cap_rd_room_q`` clear) and whose Read list of the source is
+not empty. The write register takes a write answer in the same way with
+``cap_wr_room_q`` and the Write and Partial lists of the source. When both lists
+are queued it takes the one that the class turn of the slot gives, as a0 would.
+An answer of one port is offered to every port source, because any source that
+uses the slot can take the place. A loaded register holds the list and two
+counts. The list count is that of this cycle less the appends of the list in the
+previous cycle and less a pick of the list in ``pick_q``, so that no entry is
+picked sooner after its append than through a0, a1 and a2. The cap count is the
+next count of the slot, which is the count register of the slot in the following
+cycle.
+
+A register stays valid for two cycles, which covers the time until a0 and a1
+offer the slot as normal from the registered room. At the end of its first cycle
+its list count falls by a pick of the list in ``pick_q`` and its cap count is
+taken again from the next count of its slot. A new answer that qualifies
+replaces the content, and other answers leave the register as it is.
+
+a2 checks an answered candidate exactly, from registers alone. Its list count
+must be above a pick of the same list in ``pick_q``, and its slot must be usable
+and without hold as they are now. Its cap count plus a counted pick of the same
+slot and class in ``pick_q`` must be below the slot's cap as it is now, so a cap
+lowered after the answer is obeyed. The credits of the class, the meter and
+``keystore_arb_tweak_block`` are checked as for a normal candidate. The answers
+of the current cycle are left out, which can only delay a pick. A slot that
+became unusable, a list emptied by the picks since the answer, or a place
+already taken by another pick therefore fails the check, and the register
+expires.
+
+A port source offers one of its candidates to the five-way choice. A refusal or
+normal candidate held from a1 goes first when it passes its checks, then the
+answered read candidate, then the answered write candidate, and then a late
+candidate held from a1. A held normal candidate is not displaced, because its
+source is picked as soon with it, and an answered slot that is not picked in its
+two cycles comes back through a0 as a normal candidate. An answered pick takes
+from the held candidate whether its source had a positive candidate, which
+decides the refill of the source's slots. Its slot is charged only down to zero
+when the held candidate is late or absent, because its source then had no
+refusal or normal candidate, as at a late pick.
+
+With the upstream R or B handshake in cycle T, a late candidate held in a2 is
+picked in T+1 at the earliest, with ``pick_q`` in T+2, and granted in T+4. The
+place of any other capped slot of a port source is picked from its answer
+register in T+2 at the earliest and granted in T+5. A read and a write answer of
+one source in the same cycle are picked in T+2 and T+3 when the source offers
+them and is picked in both cycles. The share definition of ``doc/interface.rst`` counts such
+a request from T+4, so a port whose place returns and whose source is picked at
+its first chance is granted at most one cycle after its earliest grant. An
+answered candidate is not picked in T+1, because the slot of an answer arrives
+500 ps into the cycle, and its list count, slot state and cap would have to be
+selected from it ahead of the five-way choice.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -479,13 +530,13 @@ the shares. The class turn of a slot advances only at a pick of the slot, so
 that its reads and writes share its grants even when one class is offered more
 often.
 
-a2 serves five requesters, the source candidates. A requester is eligible when
-its candidate passes the exact checks below. The choice is a deficit round
-robin over the five, with the port weights and the maintenance weight. A normal
-pick is charged its MAC cost and a refusal is charged one slot, to the source
-and to the slot (or to the source's refusal list), so refusals take a share of
-their own source and slot and never more. A source's refusals and its normal
-work take turns in its slot and group choices, so neither holds back the
+a2 serves five requesters, the sources. A requester is eligible when the
+candidate that it offers passes the exact checks below. The choice is a deficit
+round robin over the five, with the port weights and the maintenance weight. A
+normal pick is charged its MAC cost and a refusal is charged one slot, to the
+source and to the slot (or to the source's refusal list), so refusals take a
+share of their own source and slot and never more. A source's refusals and its
+normal work take turns in its slot and group choices, so neither holds back the
 other. Among eligible requesters a positive deficit goes first in round-robin
 order. When no eligible requester is positive but a requester with a candidate
 still is, the pick is made among the eligible ones without a refill, so that a
@@ -496,30 +547,31 @@ none is. A refill is made only in a cycle with a pick, so no deficit changes in
 a cycle without an eligible requester, for example while the meter is empty.
 Within the tier that makes the pick, eligible late candidates go first, in
 round-robin order among themselves, because they have waited for their room. A
-requester is late when its a1 register marks its candidate late, and a late
-candidate is eligible only when its room has returned. The round-robin pointer
-of a2 moves past the picked requester at every pick, a late-first pick
-included. The refill pick must respect the refilled deficits, because a
-requester whose charge exceeds its quantum (a weight-1 source of partial
-writes) would otherwise take the refill picks in turn with the others and run
-into debt that it never repays, and would receive more than its share while
-the others receive less.
+requester is late when the candidate it offers is a late one held from a1 or an
+answered one, and a late candidate is eligible only when its room has returned.
+The round-robin pointer of a2 moves past the picked requester at every pick, a
+late-first pick included. The refill pick must respect the refilled deficits,
+because a requester whose charge exceeds its quantum (a weight-1 source of
+partial writes) would otherwise take the refill picks in turn with the others
+and run into debt that it never repays, and would receive more than its share
+while the others receive less.
 
 A pick made while no other requester has a candidate is charged only down to
 zero, and a deficit that is already negative keeps its value. A source has a
 candidate when its a1 register holds a refusal candidate, or a normal or late
-candidate with cap and credit room by the exact checks of this cycle. A late
-candidate also needs its list count above the picks in flight, because a1
-offers it only when its source has nothing else. Such a candidate counts also
+candidate with cap and credit room by the exact checks of this cycle, or when
+one of its answer registers holds a candidate with that room. A late or answered
+candidate also needs its list count above the picks in flight, because it can
+stay in its register after its list has emptied. Such a candidate counts also
 when another check holds it back (the slot state, the meter or
 ``keystore_arb_tweak_block``, and for a normal candidate the list count). A
 candidate without cap or credit room counts as none, so it does not hold back
 the refill. A refill treats each requester in one of three ways. Refilled as
 backlogged, a positive deficit is set to the quantum and one at or below zero
-gains the quantum. Refilled as idle, the deficit becomes the smaller of zero
-and the deficit plus the quantum, so a positive balance is lost and any debt is
-kept less one quantum. Kept, the deficit does not change. The quantum is the
-weight, and one for a weight of zero.
+gains the quantum. Refilled as idle, the deficit becomes the smaller of zero and
+the deficit plus the quantum, so a positive balance is lost and any debt is kept
+less one quantum. Kept, the deficit does not change. The quantum is the weight,
+and one for a weight of zero.
 
 ==============================================  ==================
 Requester at a refill                           Refilled
@@ -531,6 +583,9 @@ Partial write without cap room                  Kept
 Without a candidate                             As idle
 ==============================================  ==================
 
+The first row that fits any candidate of the requester decides, and an
+answered candidate without cap room is left out.
+
 The share definition owes a source nothing while it has no room under its cap,
 but it owes a source that waits for credits its share, so a source that waits
 for credits keeps its balance without holding back the refill. A capped source
@@ -538,8 +593,8 @@ of reads or full writes keeps a balance of at most one quantum. It is positive
 when its room returns once a refill has come while it was capped, provided
 that its deficit before that refill was above minus its quantum, and it is then
 picked late first in the positive tier. It receives one MAC slot for each
-return, more than the share owed to it over the three cycles from its answer
-to its grant, and the other ports keep at least about 0.91 of their share, the
+return, more than the share owed to it between its earliest grant and its
+grant, and the other ports keep at least about 0.91 of their share, the
 least for a reading port of weight fraction near 0.17 answered at about its
 share. A capped source of partial writes keeps its deficit, because its two MAC
 slots exceed that share by more than the other ports can give. A weight-1
@@ -552,18 +607,19 @@ other ports receive about 0.81 to 0.87 of their share in the cases measured.
 Nothing is owed to the others while they have no work, so a source that sends
 partial writes alone carries no debt into the time when the others return.
 
-a2 checks every candidate exactly. The list count minus the picks of the same
-list made in the last three cycles must be above zero. A normal candidate also
-needs its slot usable and without hold as they are now, the stale bit clear for
-a write-back, room under the slot's current cap as given above, the credits of
-the class above a pick in ``pick_q`` that takes the same credit, a meter of at least one token
-and ``keystore_arb_tweak_block`` low, and a late candidate is checked in the
-same way. A refusal candidate must still meet the condition that made it one in
-a0: its slot not usable, or for a write-back the stale bit set. A candidate of
-a refusal list needs only its count. A candidate that fails is not picked in this cycle, and its
-source offers another candidate in the next. A normal candidate whose slot has
-become unusable or whose write-back has become stale is therefore never picked
-as normal.
+a2 checks every candidate exactly. For a candidate held from a1, the list count
+minus the picks of the same list made in the last three cycles must be above
+zero. A normal candidate also needs its slot usable and without hold as they are
+now, the stale bit clear for a write-back, room under the slot's current cap as
+given above, the credits of the class above a pick in ``pick_q`` that takes the
+same credit, a meter of at least one token and ``keystore_arb_tweak_block`` low,
+and a late candidate is checked in the same way. An answered candidate is
+checked from its own registers as given above. A refusal candidate must still
+meet the condition that made it one in a0: its slot not usable, or for a
+write-back the stale bit set. A candidate of a refusal list needs only its
+count. A candidate that fails is not picked in this cycle, and its source offers
+another candidate in the next. A normal candidate whose slot has become unusable
+or whose write-back has become stale is therefore never picked as normal.
 
 The credit counters and the cap counts rise at the edge after the pick, when
 ``pick_q`` is valid, and the list counts fall at the same edge. A refusal still
@@ -626,10 +682,13 @@ grants (see `MAC pipeline`_), so the lines offered to the input in a given
 interval can still exceed it for a while.
 
 The estimates below count two-input gate levels from register to register, and
-for a2 also from the answer inputs, which reach a unit synthesized alone 500 ps
-after the clock (see `Synthesis`_).
-They have not been compared stage by stage with the synthesized netlist, whose
-report gives only the worst path into each unit.
+for a2 and the answer registers also from the answer inputs, which reach a unit
+synthesized alone 500 ps after the clock (see `Synthesis`_). They have not
+been compared stage by stage with the synthesized netlist, whose report gives
+only the worst path into each unit. An answered candidate is eligible several
+levels before a candidate held from a1, and it joins the held candidate's
+eligibility beside the refusal check, so it adds no level to the longest path
+of a2.
 
 .. list-table::
    :header-rows: 1
@@ -650,6 +709,12 @@ report gives only the worst path into each unit.
    * - a2 from the answer inputs
      - Answer slot compares, answers against the number needed, eligibility, tiered five-way deficit round robin with late candidates first, pick select
      - 24
+   * - a2 from the answer registers
+     - Cap select (64 to 1), cap count and a pick against the cap, eligibility, tiered five-way deficit round robin with late candidates first, pick select
+     - 26
+   * - Answer registers from the answer inputs
+     - Answer slot compares, next cap counts, next cap count select (64 to 1), choice among four answers
+     - 20
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18
