@@ -36,9 +36,11 @@ Units
        ready lists per source, slot and class, grant stages, refusal output,
        completions
    * - Arbiter
-     - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``
-     - List counts, tree of registered partial picks, two-level deficit round
-       robin, refusal picks, caps, credits, MAC-slot meter
+     - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``,
+       ``smie_arb_answer``
+     - List counts, tree of registered partial picks, answer registers,
+       two-level deficit round robin, refusal picks, caps, credits, MAC-slot
+       meter
    * - Key store
      - ``smie_keystore``, ``smie_keystore_keyuse``
      - Slot table, key RAM copies, key-use counters, BIND, RELEASE and KEYLOAD
@@ -349,7 +351,7 @@ Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
 the merge, wake and grant stage valid bits, and, in the arbiter, the list
 counts, candidate registers of a0, a1 and a2, the answer registers with the
 appends of the previous cycle that they subtract, the pick history, pointers,
-deficits, meter, credit and cap counters. The head, tail, next and entry field
+deficits, meter with its reserve flag, credit and cap counters. The head, tail, next and entry field
 tables need no reset, because only entries and lists marked valid, queued or
 nonempty are read.
 
@@ -388,8 +390,8 @@ Stage  Inputs                               Output register
 a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
-a1     Answers of this cycle, counts, cap   Two answer registers per port
-       room as registered, next cap counts  source (8)
+a1     Answers of this cycle, list counts,  Read and write answer registers of
+       cap counts as registered             two entries per port source (16)
 a2     Source candidates, answer            ``pick_q``
        registers, the picks of the last
        three cycles, the answers of this
@@ -434,8 +436,8 @@ late candidate is offered only when its group or source has no other
 candidate, so it never displaces one. A group with several late slots turns
 round robin over them, so with several capped slots of one source the slot
 held in a2 is often not the one whose answer comes next. The answer registers
-described below bring every other returned place of a port source to a2 one
-cycle after the answer.
+described below offer the place of such a slot to a2 one cycle later than the
+late path.
 
 Each slot has two cap counts of 8 bits, ``cap_rd_count_q`` for reads under
 ``max_rd`` and ``cap_wr_count_q`` for OP_WRITE and OP_PWRITE under ``max_wr``.
@@ -467,61 +469,70 @@ candidate of the slot that a2 holds can be picked in T+1, and a0 sees the room
 in T+2. ``smie_arb_chk`` asserts that the answers never take a count below zero
 and that a counted pick finds its count below the cap in force at the pick.
 
-Each port source has two answer registers, ``answer_rd_cand_a2_q`` for reads and
-``answer_wr_cand_a2_q`` for writes, loaded beside a1 from the answers of each
-cycle. The read register of a source takes the first read answer of the cycle,
-from its own port first and then in port order, whose slot had no read room as
-registered for a0 (``cap_rd_room_q`` clear) and whose Read list of the source is
-not empty. The write register takes a write answer in the same way with
-``cap_wr_room_q`` and the Write and Partial lists of the source. When both lists
-are queued it takes the one that the class turn of the slot gives, as a0 would.
-An answer of one port is offered to every port source, because any source that
-uses the slot can take the place. A loaded register holds the list and two
-counts. The list count is that of this cycle less the appends of the list in the
-previous cycle and less a pick of the list in ``pick_q``, so that no entry is
-picked sooner after its append than through a0, a1 and a2. The cap count is the
-next count of the slot, which is the count register of the slot in the following
-cycle.
+Each port source has a read and a write answer register of two entries
+(``answer_entry_a2_q``), loaded beside a1 from the answers of each cycle. An
+answer can load an entry when it opens the cap of its slot. Before the answers
+of the cycle, the slot's count plus a counted pick of the slot under the same
+cap in ``pick_q`` is at or above the cap as it is now, the next count is below
+it, and the slot is usable. These conditions are formed per slot from registers,
+and the answers enter only through the number of answers that each slot needs
+for room, as in the cap check of a2. A register takes the first such answer of
+its class, from its own port first and then in port order, for which its source
+has an entry to offer. An answer of one port is offered to every port source,
+because any source that uses the slot can take the place. The read register
+takes the Read list of the slot. The write register takes the Write or the
+Partial list, and when both have an entry to offer it takes the one that the
+class turn of the slot gives, as a0 would.
 
-A register stays valid for two cycles, which covers the time until a0 and a1
-offer the slot as normal from the registered room. At the end of its first cycle
-its list count falls by a pick of the list in ``pick_q`` and its cap count is
-taken again from the next count of its slot. A new answer that qualifies
-replaces the content, and other answers leave the register as it is.
+An entry holds the list and the number of its entries that may be picked, which
+is the count of the list less its appends in the previous cycle and less a pick
+of the list in ``pick_q``, saturated at 7. Without the appends of the previous
+cycle, no entry is picked sooner after its append than through a0, a1 and a2.
+An entry is offered in the two cycles after its load, which covers the time
+until a0 and a1 offer the slot as normal from the registered room. At the end of
+its first cycle its count falls by a pick of its list in ``pick_q``, and at the
+end of its second cycle it is cleared. A load takes the entry that is not in its
+first cycle. A register loads at most once per cycle, so no entry is replaced
+while it can still be offered, and answers in consecutive cycles each keep
+their place. When two answers of one class return places to one source in the
+same cycle, the second is not loaded, and its slot is offered through a0.
 
-a2 checks an answered candidate exactly, from registers alone. Its list count
-must be above a pick of the same list in ``pick_q``, and its slot must be usable
-and without hold as they are now. Its cap count plus a counted pick of the same
-slot and class in ``pick_q`` must be below the slot's cap as it is now, so a cap
-lowered after the answer is obeyed. The credits of the class, the meter and
-``keystore_arb_tweak_block`` are checked as for a normal candidate. The answers
-of the current cycle are left out, which can only delay a pick. A slot that
-became unusable, a list emptied by the picks since the answer, or a place
-already taken by another pick therefore fails the check, and the register
-expires.
+a2 checks an entry from registers alone. Its count must be above a pick of the
+same list in ``pick_q``, and its slot must be usable and without hold as they
+are now. The count register of its slot plus a counted pick of the slot under
+the same cap in ``pick_q`` must be below the slot's cap as it is now, so a cap
+lowered after the answer is obeyed. The count register already includes the
+answer that loaded the entry. The credits of the class, the meter, the reserve
+described with the meter and ``keystore_arb_tweak_block`` are checked as for a
+normal candidate. The answers of the current cycle are left out, which can only
+delay a pick. An entry whose slot became unusable, whose list was emptied by the
+picks since the answer, or whose place was taken by another pick therefore
+fails its check.
 
-A port source offers one of its candidates to the five-way choice. A refusal or
-normal candidate held from a1 goes first when it passes its checks, then the
-answered read candidate, then the answered write candidate, and then a late
-candidate held from a1. A held normal candidate is not displaced, because its
-source is picked as soon with it, and an answered slot that is not picked in its
-two cycles comes back through a0 as a normal candidate. An answered pick takes
-from the held candidate whether its source had a positive candidate, which
-decides the refill of the source's slots. Its slot is charged only down to zero
-when the held candidate is late or absent, because its source then had no
-refusal or normal candidate, as at a late pick.
+A port source offers one candidate to the five-way choice. Its answer entries
+come first when one of them passes its checks, the entry in its second cycle
+ahead of one in its first cycle and reads ahead of writes. Otherwise the
+candidate held from a1 is offered, so an entry that fails never hides a held
+late candidate whose room returns in the cycle. A held refusal or normal
+candidate gives way for the cycle because a0 and a1 offer its slot again, while
+an answered place is offered only for two cycles. An answered pick takes from
+the held candidate whether its source had a positive candidate, which decides
+the refill of the source's slots. Its slot is charged only down to zero when the
+held candidate is late or absent, because its source then had no refusal or
+normal candidate, as at a late pick.
 
 With the upstream R or B handshake in cycle T, a late candidate held in a2 is
 picked in T+1 at the earliest, with ``pick_q`` in T+2, and granted in T+4. The
-place of any other capped slot of a port source is picked from its answer
-register in T+2 at the earliest and granted in T+5. A read and a write answer of
-one source in the same cycle are picked in T+2 and T+3 when the source offers
-them and is picked in both cycles. The share definition of ``doc/interface.rst`` counts such
-a request from T+4, so a port whose place returns and whose source is picked at
-its first chance is granted at most one cycle after its earliest grant. An
-answered candidate is not picked in T+1, because the slot of an answer arrives
-500 ps into the cycle, and its list count, slot state and cap would have to be
-selected from it ahead of the five-way choice.
+place of any other capped slot of a port source is picked from an answer entry
+in T+2 at the earliest and granted in T+5. Places returned to one source in
+consecutive cycles are picked in T+2 and T+3 when the source is picked at each
+chance, and so are a read and a write answer of the same cycle. A place that is
+not picked within the two cycles of its entry, and the second of two answers of
+one class in the same cycle, come back through a0 and a1, which pick them in T+4
+at the earliest and grant them in T+7. An answered candidate is not picked in
+T+1, because the slot of an answer arrives 500 ps into the cycle, and its list
+count, slot state and cap would have to be selected from it ahead of the
+five-way choice.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -588,21 +599,32 @@ answered candidate without cap room is left out.
 
 The share definition owes a source nothing while it has no room under its cap,
 but it owes a source that waits for credits its share, so a source that waits
-for credits keeps its balance without holding back the refill. A capped source
-of reads or full writes keeps a balance of at most one quantum. It is positive
-when its room returns once a refill has come while it was capped, provided
-that its deficit before that refill was above minus its quantum, and it is then
-picked late first in the positive tier. It receives one MAC slot for each
-return, more than the share owed to it between its earliest grant and its
-grant, and the other ports keep at least about 0.91 of their share, the
-least for a reading port of weight fraction near 0.17 answered at about its
-share. A capped source of partial writes keeps its deficit, because its two MAC
-slots exceed that share by more than the other ports can give. A weight-1
-source of partial writes, usually left at -1 by its pick, then waits for two
-refills after its room returns. A source of partial writes of weight 2 or more
-is usually left at zero or above by its pick and is picked at the first refill
-after its room returns. When its answers come in step with the refills, the
-other ports receive about 0.81 to 0.87 of their share in the cases measured.
+for credits keeps its balance without holding back the refill. A request whose
+place returns with the upstream handshake in cycle T has work from T+1 and is
+backlogged from its earliest grant in T+4. Picked at its first chance it is
+granted in T+4 from a2 or in T+5 from an answer entry, so it is backlogged for
+at most one cycle and receives one MAC slot, at least the share owed to it.
+
+A capped source of reads or full writes keeps a balance of at most one quantum.
+It is positive when its room returns once a refill has come while it was
+capped, provided that its deficit before that refill was above minus its
+quantum, and it is then picked late first in the positive tier. Its balance
+holds it to about its weight fraction f of the MAC slots, and each return gives
+it work in H cycles in which the others are owed less, H = 3 for a late pick
+from a2 and H = 4 for a pick from an answer entry. With one return for every
+1/f MAC slots, which is the worst case, the others receive
+(1 - f) / (1 - H x f²) of their share, at least 0.908 at f near 0.18 for H = 3
+and 0.933 at f near 0.13 for H = 4.
+
+A capped source of partial writes keeps its deficit, because its two MAC slots
+exceed that share by more than the other ports can give. A weight-1 source of
+partial writes, usually left at -1 by its pick, then waits for two refills
+after its room returns. A source of partial writes of weight 2 or more is
+usually left at zero or above by its pick and is picked at the first refill
+after its room returns. Held to its weight fraction of the MAC slots and picked
+at its first chance, it leaves the others (1 - f) / (1 - H x f² / 2) of their
+share in the same worst case, about 0.79 at f near 0.42 for H = 3 and 0.85 at f
+near 0.29 for H = 4, below the 0.90 of the specification.
 
 Nothing is owed to the others while they have no work, so a source that sends
 partial writes alone carries no debt into the time when the others return.
@@ -681,14 +703,27 @@ interval has plus the cap and the raw reads granted in it. They reach the input 
 grants (see `MAC pipeline`_), so the lines offered to the input in a given
 interval can still exceed it for a while.
 
+A pick of cost 2 leaves the meter without a token in the next cycle, in which a
+new answer entry is first offered. In a cycle in which an answer can load an
+entry, a normal candidate of cost 2 is therefore not eligible, unless it is a
+late candidate held in a2, whose own room can return in that cycle. The
+condition (``meter_reserve_a2``) is formed per slot from registers, as a cap
+full before the answers, a usable slot and an entry that some port source
+would offer, and selected by the answer slots, so a cap lowered below its count
+can hold a partial write back for nothing. The reserve is skipped in the cycle
+after one, so that answers in every cycle cannot hold partial writes off. An
+entry loaded in such a cycle can find the meter empty and is then picked in its
+second cycle.
+
 The estimates below count two-input gate levels from register to register, and
 for a2 and the answer registers also from the answer inputs, which reach a unit
 synthesized alone 500 ps after the clock (see `Synthesis`_). They have not
 been compared stage by stage with the synthesized netlist, whose report gives
-only the worst path into each unit. An answered candidate is eligible several
-levels before a candidate held from a1, and it joins the held candidate's
-eligibility beside the refusal check, so it adds no level to the longest path
-of a2.
+only the worst path into each unit. A source is late when its held candidate is
+late or an answer entry passes, so the late flag does not wait for the checks of
+the held candidate. An answered candidate joins the held candidate's eligibility
+beside the refusal check, so the path through the held candidate keeps its
+levels.
 
 .. list-table::
    :header-rows: 1
@@ -709,12 +744,15 @@ of a2.
    * - a2 from the answer inputs
      - Answer slot compares, answers against the number needed, eligibility, tiered five-way deficit round robin with late candidates first, pick select
      - 24
-   * - a2 from the answer registers
-     - Cap select (64 to 1), cap count and a pick against the cap, eligibility, tiered five-way deficit round robin with late candidates first, pick select
+   * - a2 from the answer inputs through the reserve
+     - Reserve condition select (64 to 1), eight answers, eligibility, tiered five-way deficit round robin with late candidates first, pick select
      - 26
+   * - a2 from the answer registers
+     - Cap count and a pick against the cap of each slot, slot select (64 to 1), eligibility, tiered five-way deficit round robin with late candidates first, pick select
+     - 30
    * - Answer registers from the answer inputs
-     - Answer slot compares, next cap counts, next cap count select (64 to 1), choice among four answers
-     - 20
+     - Answer slot decode, answers of each slot against the number needed, slot select (64 to 1), choice among four answers, entry select
+     - 24
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18

@@ -30,7 +30,8 @@ its RTL was written. Rows 77 to 84 come from the review of the per-port release
 of the read verifier, made on the design text before its RTL was finalized.
 Rows 85 to 95 come from the review of the arbiter's cap return (the answers of
 the cycle in the cap check, the refill of capped sources and late candidates
-first), made on the design text after its first RTL.
+first), made on the design text after its first RTL. Rows 96 to 102 come from
+the review of the answer registers, made on the design text before their RTL.
 The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
 
 .. list-table::
@@ -823,11 +824,13 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        cycles before the earliest grant, so it can receive at most 0.58 of
        its share, and 0.875 even with the handshake seen in its own cycle
      - Major
-     - None in the design. The bound c / (L x f) with L = 3 is stated in
-       ``doc/design.rst``, and the specification has to decide between an
-       earliest grant after an answer, like the ten cycles after arrival, and
-       ports limited by their caps. The target stays at 0.90, and the test
-       is listed in ``dv/known_issues.txt`` (0.351 and 0.332)
+     - The specification counts a returned request from its earliest grant,
+       four cycles after the handshake. The late path grants it in T+4 and
+       the answer registers (rows 96 to 98) in T+5, so a port picked at its
+       first chance is backlogged for at most one cycle per return. The
+       test still counts from the room return and gives 0.381 and 0.450,
+       listed in ``dv/known_issues.txt``, and the grant monitor gives 1.085
+       and 0.941
      - ``top_cap_slots``, failing
    * - 87
      - The answer inputs passed through the per-slot next count, the compare
@@ -871,13 +874,12 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - With several capped slots of one source, a slot whose room returns
        through a0 has no late-first preference
      - Minor
-     - Kept. Such a slot already takes three cycles more than a late one,
-       and a preference does not shorten that path. In ``top_cap_slots``
-       port 1 receives 0.351 with two slots, where half of the returns take
-       the late path, and 0.332 with eight, where one in eight does, so the
-       preference cannot approach the bound of row 86, and it would add
-       levels to a0 and a1
-     - ``top_cap_slots``, failing
+     - The place of such a slot is offered from an answer register one cycle
+       after the late path (rows 96 to 98) rather than through a0. In
+       ``top_cap_slots`` a read waiting when its slot's room returns is
+       granted 4.6 cycles after the R handshake with two slots and 4.9 with
+       eight, against 5.0 and 7.4 through a0
+     - ``top_cap_slots``, failing, unit test ``answer_slots``
    * - 92
      - The text did not say how many answers come in a cycle, which
        operations are answered, or whether a release or bind clears the cap
@@ -913,4 +915,93 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        the level table did not say which path its a2 figure counted
      - Documentation
      - Corrected in ``doc/design.rst``
+     - Documentation only
+   * - 96
+     - Weights 1, 255, 1 and 1, maintenance idle. Port 1 keeps 7 reads waiting
+       over slots 40 to 47 at a read cap of 1, and ports 0, 2 and 3 each keep
+       3 partial writes waiting. The R handshake of slot 41 comes in T while
+       a2 holds slot 43 late. A partial write is picked at one token in T+1,
+       the meter is empty in T+2 while the register holds slot 41, and slot
+       41 is picked in T+3 and granted in T+6. With the meter empty about
+       every other cycle, about half the answered picks slipped a cycle, and
+       a cycle model gave port 1 0.76 of its share in its worst window at
+       weight 255 and 0.89 at weight 16
+     - Major
+     - In a cycle in which an answer can load an entry, normal candidates of
+       cost 2 other than a late one held in a2 are not eligible, at one token
+       or two, because a pick of cost 2 leaves no token for the next cycle at
+       either level. The condition is formed from registers per slot and
+       selected by the answer slots (26 levels from the answer inputs), and
+       it is skipped in the cycle after one, so answers in every cycle cannot
+       hold partial writes off
+     - Unit test ``answer_meter``, ``a_meter_reserve``
+   * - 97
+     - Port 1 R handshakes for slots 41 in T and 42 in T+1, both with reads
+       waiting, and the meter empty in T+2. The answer of 42 replaced 41 at
+       the end of T+2, 42 was granted in T+6, and 41 went back to a0, picked
+       in T+4 and granted in T+7. Two answers of one class in one cycle lost
+       a place in the same way, so the text that every returned place comes
+       one cycle after the answer and is granted at most one cycle after its
+       earliest grant was wrong
+     - Minor
+     - The read and the write register hold two entries each, a load takes the
+       entry that is not in its first cycle, and the entry in its second cycle
+       is offered first, so answers in consecutive cycles keep their places.
+       The second of two answers of one class in one cycle goes through a0,
+       and the text gives its grant in T+7
+     - Unit test ``answer_consecutive``, ``a_answer_one_new``,
+       ``a_answer_second``
+   * - 98
+     - Slot 40 at a read cap of 2 with both reads outstanding. After the
+       handshake in T0 the late pick of slot 40 in T0+1 set the registered
+       room bit without counting that pick, so the answer of the handshake in
+       T0+1 did not load a register in T0+2 while a2 held slot 41, and slot 40
+       was picked by a0 and granted in T0+7. A slot whose cap was lowered
+       below its count, a list whose only entry was appended in the last
+       cycle and an unusable slot loaded a register that could never pass
+     - Minor
+     - An answer loads an entry when, before the answers of the cycle, the
+       count plus a counted pick in ``pick_q`` is at or above the cap, the
+       next count is below the cap, the slot is usable, and the list has an
+       entry to offer after the appends of the last cycle
+     - Unit test ``answer_stale_room``, ``a_answer_load``
+   * - 99
+     - Slot 20 at a write cap of 1 with one write out. Port 1 sends full writes
+       and port 2 partial writes on the slot. A B answer loads both write
+       registers, port 2 is picked from its register, and port 1's register
+       counted only a pick of its own list class, so its Write list passed the
+       cap check and the count reached 2
+     - Note
+     - The room of an entry counts a pick of its slot under the same cap in
+       ``pick_q``, from the count register of the slot, which Write and
+       Partial share
+     - ``a_cap_wr``, ``a_answer_room``
+   * - 100
+     - The text said that an answered candidate adds no level to the longest
+       path of a2, while the late flag of a source depended on whether its
+       held candidate passed its checks
+     - Minor
+     - A source offers its answer entries ahead of its held candidate, so its
+       late flag is the held candidate's late bit or a passing entry and
+       waits for no check of the held candidate. The level table gives the
+       paths from the answer registers and through the reserve
+     - ``a_late_first``, ``a_offer_order``
+   * - 101
+     - The offer order of a source did not say that an answered candidate is
+       offered only when it passes its checks, so a failing entry could hide
+       a held late candidate whose room returns in the cycle
+     - Note
+     - An entry is offered only when it passes, and the held candidate
+       otherwise
+     - ``a_offer_order``
+   * - 102
+     - The text gave the other ports about 0.81 to 0.87 of their share beside a
+       capped source of partial writes, and at least 0.91 beside a capped
+       reading port, from the share definition that counted only backlogged
+       sources and placed no earliest grant after an answer
+     - Documentation
+     - The bounds are derived again under the present definition, in which a
+       returned request has work from T+1 and is backlogged from T+4: at least
+       0.908 beside reads or full writes and about 0.79 beside partial writes
+       of weight fraction near 0.42, below the 0.90 of the specification
      - Documentation only

@@ -993,9 +993,12 @@ the R handshake of a slot's read to the grant of the next read of that slot.
 With the current arbiter, seeds 307, 308 and 309 (``make test``) give the
 figures below. ``top_cap_slots`` fails and is listed in
 ``dv/known_issues.txt``. There a read that waits when its slot's room returns is
-granted 5.0 cycles after the R handshake on average with two slots and 7.4 with
-eight, and 4 at the least. The earliest grant after an answer bounds the
-figure at about 0.58 (see the cap room in ``doc/design.rst``, Arbiter).
+granted 4.6 cycles after the R handshake on average with two slots and 4.9 with
+eight, and 4 at the least. The test counts such a read as backlogged from the
+return of its slot's room, while the specification counts it from its earliest
+grant four cycles after the handshake, at which the arbiter grants it from a2
+or one cycle later from an answer register (see the cap room in
+``doc/design.rst``, Arbiter).
 
 .. list-table::
    :header-rows: 1
@@ -1011,11 +1014,11 @@ figure at about 0.58 (see the cap room in ``doc/design.rst``, Arbiter).
      - 0.983 (port 2)
      - 0.985
    * - ``top_cap_slots``, 2 slots
-     - 0.868
-     - 0.351, the same with both placements
+     - 1.085
+     - 0.381, the same with both placements
    * - ``top_cap_slots``, 8 slots
-     - 0.476
-     - 0.332, the same with both placements
+     - 0.941
+     - 0.450, the same with both placements
 
 The handshake figure of ``top_refusal_debt`` lies below the monitor's because
 ports 0 and 2, held by their 16 write trackers, have most of their partial
@@ -1946,6 +1949,32 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
        reading at a read cap of 8, every answer coming 52 cycles after its
        grant, so that port 1 is answered at about its share. Ports 0, 2 and 3
        must each receive at least 0.90 of their shares
+   * - ``answer_slots``
+     - Port 1 reads through slots 40 to 47 at a read cap of 1, alone, with the
+       answers of every slot held. The answers are then released one at a
+       time, in turn and every third time for the slot that a2 holds late.
+       ``pick_q`` must show the slot one cycle after the registered answer
+       when a2 held it and two cycles after it otherwise, for at least 8 and
+       24 answers of a slot with a read waiting
+   * - ``answer_meter``
+     - As ``answer_slots`` with port 1 at weight 255 and 7 reads waiting, beside
+       ports 0, 2 and 3 that each keep 3 partial writes waiting and leave the
+       meter empty about every other cycle. Every answered slot that a2 did not
+       hold must show in ``pick_q`` two cycles after its answer, for at least
+       24 answers
+   * - ``answer_consecutive``
+     - As ``answer_slots``, with the answers of two slots that a2 does not hold
+       released in consecutive cycles, 32 times. ``pick_q`` must show each slot
+       two cycles after its answer, and three cycles after it when the tweak
+       block stops every pick in the cycle after the first answer, so that
+       both places wait in the two entries of the read register
+   * - ``answer_stale_room``
+     - Slot 40 at a read cap of 2 and slots 41 to 47 at a cap of 1, every place
+       taken. The two answers of slot 40 come in consecutive cycles, starting
+       when a2 holds slot 40 late. ``pick_q`` must show slot 40 one cycle after
+       the first answer and two cycles after the second, whose answer must load
+       an entry of the read register although the late pick has set the
+       registered room of the slot, six times
    * - ``two_merges``
      - A read of port 0 and a write of port 1 to two lines, stamped in the
        same cycle, must merge in one cycle with the read on lane 0, the tie
@@ -1964,9 +1993,11 @@ of one list in merge order, caps, credits, the MAC meter and the refusal rule.
    * - ``three_appends``
      - Port 0 sends reads of three lines at a rate of 90%, so that they wait
        for one another and wake, and the other ports send mixed traffic at
-       70%, for 6,000 cycles with completions after 2 to 12 cycles. At least
-       one cycle must append on lane W and both merge lanes, and at least one
-       must append on lane W and a merge lane to the same list
+       70%, with completions after 2 to 12 cycles. At least one cycle must
+       append on lane W and both merge lanes, and at least one must append on
+       lane W and a merge lane to the same list. The run takes 6,000 cycles,
+       and goes on until the second event has been seen, up to 60,000, because
+       it comes only a few times in 6,000 cycles
    * - ``maint_fresh``
      - A maintenance head stamped in the previous cycle is not taken by lane
        1 beside a port's arrival, and merges alone in the next cycle. Behind

@@ -7,7 +7,7 @@ OPTARB_TEST ?= all
 OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_lists.sv rtl/smie_optable_wake.sv \
   rtl/smie_optable.sv
 OPTABLE_CHK := rtl/chk/smie_optable_chk.sv rtl/chk/smie_optable_bind.sv
-ARB_SRC := rtl/smie_arb_group.sv rtl/smie_arb_source.sv rtl/smie_arb.sv
+ARB_SRC := rtl/smie_arb_group.sv rtl/smie_arb_source.sv rtl/smie_arb_answer.sv rtl/smie_arb.sv
 ARB_CHK := rtl/chk/smie_arb_chk.sv rtl/chk/smie_arb_group_chk.sv rtl/chk/smie_arb_bind.sv
 OPTARB_TB := dv/unit/optarb/smie_optarb_tb.sv dv/unit/optarb/smie_optarb_exit.cpp
 OPTARB_DEPS := rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \

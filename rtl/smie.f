@@ -27,6 +27,7 @@ rtl/smie_optable_wake.sv
 rtl/smie_optable.sv
 rtl/smie_arb_group.sv
 rtl/smie_arb_source.sv
+rtl/smie_arb_answer.sv
 rtl/smie_arb.sv
 rtl/smie_wpath_lineq.sv
 rtl/smie_wpath.sv

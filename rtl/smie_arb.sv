@@ -66,64 +66,95 @@ module smie_arb
     logic       needs_wtag;
   } pick_info_t;
 
+  typedef logic [NUM_SLOTS-1:0][CAP_CLASSES-1:0][SAT_COUNT_W-1:0] slot_counts_t;
+  typedef smie_arb_answer_t [ANSWER_KINDS-1:0][ANSWER_ENTRIES-1:0] answer_set_t;
+  typedef logic [ANSWER_KINDS-1:0][ANSWER_ENTRIES-1:0] answer_flags_t;
+
   // a0 room as registered
-  logic           [   NUM_SLOTS-1:0]                 cap_rd_room_q;
-  logic           [   NUM_SLOTS-1:0]                 cap_wr_room_q;
-  logic                                              credit_ar_room_q;
-  logic                                              credit_wq_room_q;
-  logic                                              credit_wtag_room_q;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_room_q;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_room_q;
+  logic                                           credit_ar_room_q;
+  logic                                           credit_wq_room_q;
+  logic                                           credit_wtag_room_q;
 
   // a0 and a1 candidates
-  smie_arb_cand_t [    NUM_SRCS-1:0][NUM_GROUPS-1:0] group_cand_a1_q;
-  smie_arb_cand_t [    NUM_SRCS-1:0]                 source_cand_a2_q;
+  smie_arb_cand_t [ NUM_SRCS-1:0][NUM_GROUPS-1:0] group_cand_a1_q;
+  smie_arb_cand_t [ NUM_SRCS-1:0]                 source_cand_a2_q;
 
   // resources
-  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_rd_count_q;
-  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_count_q;
-  logic           [   NUM_SLOTS-1:0][       CAP_W:0] cap_rd_base;
-  logic           [   NUM_SLOTS-1:0][       CAP_W:0] cap_wr_base;
-  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_rd_next;
-  logic           [   NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_next;
-  logic           [   NUM_SLOTS-1:0]                 cap_rd_ok_a2;
-  logic           [   NUM_SLOTS-1:0]                 cap_wr_ok_a2;
-  logic           [    NUM_REQS-1:0]                 cap_write_a2;
-  logic           [    NUM_REQS-1:0]                 cap_free_a2;
-  logic           [    NUM_REQS-1:0]                 cap_reach_a2;
-  logic           [    NUM_REQS-1:0][  ANSWER_W-1:0] cap_need_a2;
-  logic           [    CREDIT_W-1:0]                 credit_wq_q;
-  logic           [    CREDIT_W-1:0]                 credit_ar_q;
-  logic           [    CREDIT_W-1:0]                 credit_wtag_q;
-  logic                                              credit_wq_ok_a2;
-  logic                                              credit_ar_ok_a2;
-  logic                                              credit_wtag_ok_a2;
-  logic signed    [     METER_W-1:0]                 meter_q;
-  logic signed    [     METER_W-1:0]                 meter_now_a2;
-  logic signed    [     METER_W-1:0]                 meter_d;
-  logic                                              meter_one_q;
-  logic                                              meter_two_q;
-  logic                                              normal_gate_a2;
+  logic           [NUM_SLOTS-1:0][     CAP_W-1:0] cap_rd_count_q;
+  logic           [NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_count_q;
+  logic           [NUM_SLOTS-1:0][       CAP_W:0] cap_rd_base;
+  logic           [NUM_SLOTS-1:0][       CAP_W:0] cap_wr_base;
+  logic           [NUM_SLOTS-1:0][     CAP_W-1:0] cap_rd_next;
+  logic           [NUM_SLOTS-1:0][     CAP_W-1:0] cap_wr_next;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_ok_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_ok_a2;
+  logic           [ NUM_REQS-1:0]                 cap_write_a2;
+  logic           [ NUM_REQS-1:0]                 cap_free_a2;
+  logic           [ NUM_REQS-1:0]                 cap_reach_a2;
+  logic           [ NUM_REQS-1:0][  ANSWER_W-1:0] cap_need_a2;
+  logic           [ CREDIT_W-1:0]                 credit_wq_q;
+  logic           [ CREDIT_W-1:0]                 credit_ar_q;
+  logic           [ CREDIT_W-1:0]                 credit_wtag_q;
+  logic                                           credit_wq_ok_a2;
+  logic                                           credit_ar_ok_a2;
+  logic                                           credit_wtag_ok_a2;
+  logic signed    [  METER_W-1:0]                 meter_q;
+  logic signed    [  METER_W-1:0]                 meter_now_a2;
+  logic signed    [  METER_W-1:0]                 meter_d;
+  logic                                           meter_one_q;
+  logic                                           meter_two_q;
+  logic                                           meter_reserve_a2;
+  logic                                           meter_reserve_q;
+  logic                                           normal_gate_a2;
+
+  // answer registers of the port sources, loaded from the answers of each cycle
+  logic           [          2:0]                 append_valid_prev_q;
+  smie_list_t     [          2:0]                 append_list_prev_q;
+  logic           [NUM_SLOTS-1:0][  ANSWER_W-1:0] cap_rd_answers;
+  logic           [NUM_SLOTS-1:0][  ANSWER_W-1:0] cap_wr_answers;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_full_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_full_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_return_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_return_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_waiting_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_waiting_a2;
+  logic           [NUM_SLOTS-1:0]                 slot_open_a2;
+  logic           [ NUM_SRCS-1:0][ NUM_SLOTS-1:0] answer_rd_waiting;
+  logic           [ NUM_SRCS-1:0][ NUM_SLOTS-1:0] answer_wr_waiting;
+  answer_set_t    [ NUM_SRCS-1:0]                 answer_entry_a2_q;
+  answer_flags_t  [ NUM_SRCS-1:0]                 answer_room_a2;
+  answer_flags_t  [ NUM_SRCS-1:0]                 answer_open_a2;
+  answer_flags_t  [ NUM_SRCS-1:0]                 answer_ok_a2;
+
+  // the maintenance source has no answer registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [ NUM_SRCS-1:0][ NUM_SLOTS-1:0] source_partial_first;
+  slot_counts_t   [ NUM_SRCS-1:0]                 source_answer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a2
-  pick_info_t                                        pick_q;
-  pick_info_t                                        pick_d;
-  pick_info_t     [     HISTORY-2:0]                 pick_history_q;
-  pick_info_t     [    NUM_REQS-1:0]                 req_info_a2;
-  logic           [    NUM_REQS-1:0]                 req_eligible_a2;
-  logic           [    NUM_REQS-1:0]                 req_backlog_a2;
-  logic           [    NUM_REQS-1:0]                 req_owed_a2;
-  logic           [    NUM_REQS-1:0]                 req_frozen_a2;
-  logic           [    NUM_REQS-1:0]                 req_late_a2;
-  logic           [    NUM_REQS-1:0]                 req_positive_a2;
-  logic           [    NUM_REQS-1:0]                 req_ready_a2;
-  logic           [    NUM_REQS-1:0]                 req_first_a2;
-  logic           [    NUM_REQS-1:0]                 req_ptr_mask_q;
-  logic           [    NUM_REQS-1:0][  WEIGHT_W-1:0] req_weight;
-  logic                                              req_refill_a2;
-  logic                                              req_any_positive_a2;
-  logic                                              req_held_back_a2;
-  logic                                              req_ready_tier_a2;
-  logic                                              req_alone_a2;
-  logic signed    [   DEFICIT_W-1:0]                 req_deficit_q       [NUM_REQS];
+  pick_info_t                                     pick_q;
+  pick_info_t                                     pick_d;
+  pick_info_t     [  HISTORY-2:0]                 pick_history_q;
+  pick_info_t     [ NUM_REQS-1:0]                 req_info_a2;
+  logic           [ NUM_REQS-1:0]                 req_eligible_a2;
+  logic           [ NUM_REQS-1:0]                 req_backlog_a2;
+  logic           [ NUM_REQS-1:0]                 req_owed_a2;
+  logic           [ NUM_REQS-1:0]                 req_frozen_a2;
+  logic           [ NUM_REQS-1:0]                 req_late_a2;
+  logic           [ NUM_REQS-1:0]                 req_positive_a2;
+  logic           [ NUM_REQS-1:0]                 req_ready_a2;
+  logic           [ NUM_REQS-1:0]                 req_first_a2;
+  logic           [ NUM_REQS-1:0]                 req_ptr_mask_q;
+  logic           [ NUM_REQS-1:0][  WEIGHT_W-1:0] req_weight;
+  logic                                           req_refill_a2;
+  logic                                           req_any_positive_a2;
+  logic                                           req_held_back_a2;
+  logic                                           req_ready_tier_a2;
+  logic                                           req_alone_a2;
+  logic signed    [DEFICIT_W-1:0]                 req_deficit_q        [NUM_REQS];
 
   function automatic logic op_needs_wtag(smie_op_kind_e kind);
     return kind inside {OP_WRITE, OP_INIT, OP_WBACK};
@@ -149,32 +180,52 @@ module smie_arb
     return valid && (picked == list);
   endfunction
 
+  function automatic pick_info_t answered_pick(logic [CLASS_W-1:0] class_index,
+                                               logic [SRC_W-1:0] src, logic [SLOT_W-1:0] slot,
+                                               logic cap_write);
+    pick_info_t    info;
+    smie_op_kind_e kind;
+    kind            = class_kind(class_index, 1'b0);
+    info            = '0;
+    info.valid      = 1'b1;
+    info.list       = '{refuse: 1'b0, class_index: class_index, src: src, slot: slot};
+    info.cost       = op_mac_cost(kind);
+    info.capped     = 1'b1;
+    info.cap_write  = cap_write;
+    info.needs_ar   = op_is_read_type(kind);
+    info.needs_wq   = op_needs_wq(kind);
+    info.needs_wtag = op_needs_wtag(kind);
+    return info;
+  endfunction
+
   // a0, one candidate per group of eight slots
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_source
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
       smie_arb_group u_group (
-          .clk                     (clk),
-          .rst_n                   (rst_n),
-          .group_src               (SRC_W'(s)),
-          .group_index             (GROUP_W'(g)),
-          .optable_arb_append_valid(optable_arb_append_valid),
-          .optable_arb_append_list (optable_arb_append_list),
-          .pick_valid_q            (pick_q.valid),
-          .pick_refuse_q           (pick_q.refuse),
-          .pick_list_q             (pick_q.list),
-          .pick_refill_q           (pick_q.refill),
-          .pick_alone_q            (pick_q.alone_slot),
-          .pick_cost_q             (pick_q.cost),
-          .slot_usable             (keystore_arb_slot_usable[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .slot_hold               (keystore_arb_slot_hold[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .slot_stale              (optable_arb_wback_stale[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .slot_weight             (keystore_arb_slot_weight[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .cap_rd_room_q           (cap_rd_room_q[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .cap_wr_room_q           (cap_wr_room_q[g*GROUP_SLOTS+:GROUP_SLOTS]),
-          .credit_ar_room_q        (credit_ar_room_q),
-          .credit_wq_room_q        (credit_wq_room_q),
-          .credit_wtag_room_q      (credit_wtag_room_q),
-          .group_cand_a1_q         (group_cand_a1_q[s][g])
+          .clk                       (clk),
+          .rst_n                     (rst_n),
+          .group_src                 (SRC_W'(s)),
+          .group_index               (GROUP_W'(g)),
+          .optable_arb_append_valid  (optable_arb_append_valid),
+          .optable_arb_append_list   (optable_arb_append_list),
+          .pick_valid_q              (pick_q.valid),
+          .pick_refuse_q             (pick_q.refuse),
+          .pick_list_q               (pick_q.list),
+          .pick_refill_q             (pick_q.refill),
+          .pick_alone_q              (pick_q.alone_slot),
+          .pick_cost_q               (pick_q.cost),
+          .slot_usable               (keystore_arb_slot_usable[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .slot_hold                 (keystore_arb_slot_hold[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .slot_stale                (optable_arb_wback_stale[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .slot_weight               (keystore_arb_slot_weight[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .cap_rd_room_q             (cap_rd_room_q[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .cap_wr_room_q             (cap_wr_room_q[g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .credit_ar_room_q          (credit_ar_room_q),
+          .credit_wq_room_q          (credit_wq_room_q),
+          .credit_wtag_room_q        (credit_wtag_room_q),
+          .group_cand_a1_q           (group_cand_a1_q[s][g]),
+          .group_answer_count        (source_answer_count[s][g*GROUP_SLOTS+:GROUP_SLOTS]),
+          .group_answer_partial_first(source_partial_first[s][g*GROUP_SLOTS+:GROUP_SLOTS])
       );
     end
 
@@ -192,31 +243,92 @@ module smie_arb
         .group_cand_a1_q         (group_cand_a1_q[s]),
         .source_cand_a2_q        (source_cand_a2_q[s])
     );
+
+    // answer registers, for port sources only
+    if (s < NUM_PORTS) begin : g_answer
+      smie_arb_answer u_answer (
+          .clk                       (clk),
+          .rst_n                     (rst_n),
+          .answer_src                (SRC_W'(s)),
+          .ingress_arb_rdone_valid   (ingress_arb_rdone_valid),
+          .ingress_arb_rdone_slot    (ingress_arb_rdone_slot),
+          .ingress_arb_bdone_valid   (ingress_arb_bdone_valid),
+          .ingress_arb_bdone_slot    (ingress_arb_bdone_slot),
+          .cap_rd_return             (cap_rd_return_a2),
+          .cap_wr_return             (cap_wr_return_a2),
+          .cap_rd_full               (cap_rd_full_a2),
+          .cap_wr_full               (cap_wr_full_a2),
+          .slot_open                 (slot_open_a2),
+          .group_answer_count        (source_answer_count[s]),
+          .group_answer_partial_first(source_partial_first[s]),
+          .append_valid_prev_q       (append_valid_prev_q),
+          .append_list_prev_q        (append_list_prev_q),
+          .pick_valid_q              (pick_q.valid),
+          .pick_list_q               (pick_q.list),
+          .answer_rd_waiting         (answer_rd_waiting[s]),
+          .answer_wr_waiting         (answer_wr_waiting[s]),
+          .answer_entry_a2_q         (answer_entry_a2_q[s]),
+          .answer_room_a2            (answer_room_a2[s]),
+          .answer_open_a2            (answer_open_a2[s])
+      );
+    end else begin : g_no_answer
+      assign answer_rd_waiting[s] = '0;
+      assign answer_wr_waiting[s] = '0;
+      assign answer_entry_a2_q[s] = '0;
+      assign answer_room_a2[s]    = '0;
+      assign answer_open_a2[s]    = '0;
+    end
   end
 
   // next cap counts with the answers of this cycle, for the count registers and the a0 room
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
-      logic [CAP_W-1:0] rd_count;
-      logic [CAP_W-1:0] wr_count;
       cap_rd_base[t] = {1'b0, cap_rd_count_q[t]} + (CAP_W + 1)'(pick_q.valid && pick_q.capped &&
           !pick_q.cap_write && (pick_q.list.slot == SLOT_W'(t)));
       cap_wr_base[t] = {1'b0, cap_wr_count_q[t]} + (CAP_W + 1)'(pick_q.valid && pick_q.capped &&
           pick_q.cap_write && (pick_q.list.slot == SLOT_W'(t)));
-      rd_count = cap_rd_base[t][CAP_W-1:0];
-      wr_count = cap_wr_base[t][CAP_W-1:0];
+      cap_rd_answers[t] = '0;
+      cap_wr_answers[t] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (ingress_arb_rdone_valid[p] && ingress_arb_rdone_slot[p] == SLOT_W'(t)) begin
-          rd_count = rd_count - 1'b1;
+          cap_rd_answers[t] = cap_rd_answers[t] + 1'b1;
         end
         if (ingress_arb_bdone_valid[p] && ingress_arb_bdone_slot[p] == SLOT_W'(t)) begin
-          wr_count = wr_count - 1'b1;
+          cap_wr_answers[t] = cap_wr_answers[t] + 1'b1;
         end
       end
-      cap_rd_next[t]  = rd_count;
-      cap_wr_next[t]  = wr_count;
+      cap_rd_next[t]  = cap_rd_base[t][CAP_W-1:0] - CAP_W'(cap_rd_answers[t]);
+      cap_wr_next[t]  = cap_wr_base[t][CAP_W-1:0] - CAP_W'(cap_wr_answers[t]);
       cap_rd_ok_a2[t] = cap_rd_next[t] < keystore_arb_slot_max_rd[t];
       cap_wr_ok_a2[t] = cap_wr_next[t] < keystore_arb_slot_max_wr[t];
+    end
+  end
+
+  // Caps full before the answers of this cycle, from registers, and the slots whose answers
+  // open one. need is the number of answers that a slot needs for room.
+  always_comb begin
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      logic [NEED_W-1:0] rd_need;
+      logic [NEED_W-1:0] wr_need;
+      logic              rd_waiting;
+      logic              wr_waiting;
+      rd_need = NEED_W'(cap_rd_base[t]) - NEED_W'(keystore_arb_slot_max_rd[t]) + NEED_W'(1);
+      wr_need = NEED_W'(cap_wr_base[t]) - NEED_W'(keystore_arb_slot_max_wr[t]) + NEED_W'(1);
+      cap_rd_full_a2[t] = !rd_need[NEED_W-1] && (rd_need != '0);
+      cap_wr_full_a2[t] = !wr_need[NEED_W-1] && (wr_need != '0);
+      cap_rd_return_a2[t] = cap_rd_full_a2[t] && (rd_need <= NEED_W'(cap_rd_answers[t])) &&
+          keystore_arb_slot_usable[t];
+      cap_wr_return_a2[t] = cap_wr_full_a2[t] && (wr_need <= NEED_W'(cap_wr_answers[t])) &&
+          keystore_arb_slot_usable[t];
+      slot_open_a2[t] = keystore_arb_slot_usable[t] && !keystore_arb_slot_hold[t];
+      rd_waiting = 1'b0;
+      wr_waiting = 1'b0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        rd_waiting |= answer_rd_waiting[s][t];
+        wr_waiting |= answer_wr_waiting[s][t];
+      end
+      cap_rd_waiting_a2[t] = cap_rd_full_a2[t] && keystore_arb_slot_usable[t] && rd_waiting;
+      cap_wr_waiting_a2[t] = cap_wr_full_a2[t] && keystore_arb_slot_usable[t] && wr_waiting;
     end
   end
 
@@ -279,6 +391,21 @@ module smie_arb
     normal_gate_a2 = meter_ok && !keystore_arb_tweak_block;
   end
 
+  // A partial write picked in the cycle of an answer that loads a register would leave no token
+  // for the answered pick in the next cycle, so partial writes wait in that cycle. The reserve
+  // is skipped in the cycle after one, so that answers in every cycle cannot hold them off.
+  // Slot compares and answer counts are left out here to keep the path short, so a cap lowered
+  // below its count can reserve a token for nothing.
+  always_comb begin
+    logic returned;
+    returned = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      returned |= ingress_arb_rdone_valid[p] && cap_rd_waiting_a2[ingress_arb_rdone_slot[p]];
+      returned |= ingress_arb_bdone_valid[p] && cap_wr_waiting_a2[ingress_arb_bdone_slot[p]];
+    end
+    meter_reserve_a2 = returned && !meter_reserve_q;
+  end
+
   // a2, exact checks of every source candidate
   always_comb begin
     for (int s = 0; s < NUM_SRCS; s++) begin
@@ -296,6 +423,10 @@ module smie_arb
       logic credit_ok;
       logic normal_ok;
       logic refuse_ok;
+      logic answer_any;
+      logic answer_backlog;
+      logic answer_owed;
+      pick_info_t answer_info;
       cand = source_cand_a2_q[s];
       slot = cand.slot;
       kind = class_kind(cand.class_index, s == SRC_MAINT);
@@ -339,28 +470,77 @@ module smie_arb
           (!req_info_a2[s].needs_wq || credit_wq_ok_a2) &&
           (!req_info_a2[s].needs_wtag || credit_wtag_ok_a2);
       normal_ok = cand.valid && !cand.refuse && count_ok && keystore_arb_slot_usable[slot] &&
-          !keystore_arb_slot_hold[slot] && !stale && cap_ok && credit_ok && normal_gate_a2;
+          !keystore_arb_slot_hold[slot] && !stale && cap_ok && credit_ok && normal_gate_a2 &&
+          !(meter_reserve_a2 && (req_info_a2[s].cost == 2'd2) && !cand.late);
       refuse_ok = cand.valid && cand.refuse && count_ok &&
           (cand.refuse_list || !keystore_arb_slot_usable[slot] || stale);
       req_info_a2[s].valid = normal_ok || refuse_ok;
       req_info_a2[s].refuse = refuse_ok;
-      req_eligible_a2[s] = normal_ok || refuse_ok;
+
+      // answered entries, checked from registers
+      answer_backlog = 1'b0;
+      answer_owed = 1'b0;
+      for (int k = 0; k < ANSWER_KINDS; k++) begin
+        for (int e = 0; e < ANSWER_ENTRIES; e++) begin
+          smie_op_kind_e answer_kind;
+          logic          answer_credit;
+          answer_kind = class_kind(answer_entry_a2_q[s][k][e].class_index, 1'b0);
+          answer_credit = (!op_is_read_type(answer_kind) || credit_ar_ok_a2) &&
+              (!op_needs_wq(answer_kind) || credit_wq_ok_a2) &&
+              (!op_needs_wtag(answer_kind) || credit_wtag_ok_a2);
+          answer_ok_a2[s][k][e] = answer_open_a2[s][k][e] && answer_credit && normal_gate_a2 &&
+              !(meter_reserve_a2 && (op_mac_cost(answer_kind) == 2'd2));
+          answer_backlog |= answer_room_a2[s][k][e] && answer_credit;
+          answer_owed |= answer_room_a2[s][k][e];
+        end
+      end
+
+      // the entry in its second cycle first, then reads before writes
+      answer_any  = 1'b0;
+      answer_info = '0;
+      for (int age = 1; age >= 0; age--) begin
+        for (int k = 0; k < ANSWER_KINDS; k++) begin
+          for (int e = 0; e < ANSWER_ENTRIES; e++) begin
+            if (!answer_any && answer_ok_a2[s][k][e] &&
+                (answer_entry_a2_q[s][k][e].second == age[0])) begin
+              answer_any = 1'b1;
+              answer_info = answered_pick(
+                answer_entry_a2_q[s][k][e].class_index,
+                SRC_W'(s),
+                answer_entry_a2_q[s][k][e].slot,
+                k == ANSWER_WR
+              );
+            end
+          end
+        end
+      end
+      req_eligible_a2[s] = normal_ok || refuse_ok || answer_any;
 
       // A normal or late candidate counts as a candidate of its source only with cap and
       // credit room by the checks above, and a late one also needs an entry left in its list,
       // because a1 offers it only when its source has nothing else.
-      req_backlog_a2[s] = cand.valid &&
-          (cand.refuse || (cap_ok && credit_ok && (!cand.late || count_ok)));
+      req_backlog_a2[s] = (cand.valid &&
+          (cand.refuse || (cap_ok && credit_ok && (!cand.late || count_ok)))) || answer_backlog;
 
       // At a refill a source without cap room is refilled by the cost of its candidate. A read
       // or full write keeps its balance and gains its quantum, so that it is picked when its
       // room returns. A partial write keeps its deficit as it is, because its two MAC slots
       // exceed the share owed to it between the answer and the grant. A source that waits only
       // for credits is owed its share and keeps its balance.
-      req_owed_a2[s] = req_backlog_a2[s] || (cand.valid && !cand.refuse &&
+      req_owed_a2[s] = req_backlog_a2[s] || answer_owed || (cand.valid && !cand.refuse &&
           (cap_ok ? !credit_ok : (req_info_a2[s].cost == 2'd1)));
-      req_frozen_a2[s] = cand.valid && !cand.refuse && !cap_ok && (req_info_a2[s].cost != 2'd1);
-      req_late_a2[s] = cand.late;
+      req_frozen_a2[s] = cand.valid && !cand.refuse && !cap_ok && (req_info_a2[s].cost != 2'd1) &&
+          !answer_owed;
+      req_late_a2[s] = cand.late || answer_any;
+
+      // An answered candidate goes ahead of the one held from a1, whose slot a0 and a1 offer
+      // again. It takes from the held one whether its source had a positive candidate, and
+      // its slot is charged only down to zero when the source had no refusal or normal one.
+      if (answer_any) begin
+        answer_info.refill = !cand.positive;
+        answer_info.alone_slot = !cand.valid || cand.late;
+        req_info_a2[s] = answer_info;
+      end
     end
   end
 
@@ -475,18 +655,31 @@ module smie_arb
     end
   end
 
+  // appends of the previous cycle, which the answer registers leave out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_valid_prev_q <= '0;
+      append_list_prev_q  <= '0;
+    end else begin
+      append_valid_prev_q <= optable_arb_append_valid;
+      append_list_prev_q  <= optable_arb_append_list;
+    end
+  end
+
   // meter refill
   assign meter_d = (meter_now_a2 >= METER_CAP) ? METER_CAP : meter_now_a2 + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meter_q     <= METER_CAP;
-      meter_one_q <= 1'b1;
-      meter_two_q <= 1'b1;
+      meter_q         <= METER_CAP;
+      meter_one_q     <= 1'b1;
+      meter_two_q     <= 1'b1;
+      meter_reserve_q <= 1'b0;
     end else begin
-      meter_q     <= meter_d;
-      meter_one_q <= meter_d >= METER_W'(1);
-      meter_two_q <= meter_d >= METER_W'(2);
+      meter_q         <= meter_d;
+      meter_one_q     <= meter_d >= METER_W'(1);
+      meter_two_q     <= meter_d >= METER_W'(2);
+      meter_reserve_q <= meter_reserve_a2;
     end
   end
 

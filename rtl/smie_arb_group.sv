@@ -34,7 +34,11 @@ module smie_arb_group
     input logic credit_wq_room_q,
     input logic credit_wtag_room_q,
 
-    output smie_arb_cand_t group_cand_a1_q
+    output smie_arb_cand_t group_cand_a1_q,
+
+    // list counts and write class turn of each slot, for the answer registers
+    output logic [GROUP_SLOTS-1:0][CAP_CLASSES-1:0][SAT_COUNT_W-1:0] group_answer_count,
+    output logic [GROUP_SLOTS-1:0]                                   group_answer_partial_first
 );
 
   logic           [LIST_COUNT_W-1:0] list_count_q      [GROUP_SLOTS] [NUM_CLASSES];
@@ -85,7 +89,7 @@ module smie_arb_group
   endfunction
 
   function automatic logic [NUM_CLASSES-1:0] turn_class(logic [NUM_CLASSES-1:0] vec,
-                                                       logic [NUM_CLASSES-1:0] turn_mask);
+                                                        logic [NUM_CLASSES-1:0] turn_mask);
     return (|(vec & turn_mask)) ? lowest_class(vec & turn_mask) : lowest_class(vec);
   endfunction
 
@@ -175,9 +179,8 @@ module smie_arb_group
       leaf_normal[j] = |class_normal[j];
       leaf_offer[j] = leaf_refuse[j] || leaf_normal[j];
       leaf_late[j] = !leaf_offer[j] && |class_late[j];
-      class_first[j] = leaf_offer[j] ? turn_class(class_refuse[j] | class_normal[j],
-                                                  class_turn_q[j]) :
-          turn_class(class_late[j], class_turn_q[j]);
+      class_first[j] = leaf_offer[j] ? turn_class(class_refuse[j] | class_normal[j], class_turn_q[j]
+          ) : turn_class(class_late[j], class_turn_q[j]);
       leaf_backlog[j] = |class_nonempty[j];
       slot_positive[j] = slot_deficit_q[j] > 0;
       slot_ready[j] = refill_positive(slot_deficit_q[j], slot_weight[j]);
@@ -228,6 +231,17 @@ module smie_arb_group
               '1 : SAT_COUNT_W'(list_count_q[j][c]);
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < GROUP_SLOTS; j++) begin
+      for (int c = 0; c < CAP_CLASSES; c++) begin
+        group_answer_count[j][c] = (list_count_q[j][c] > LIST_COUNT_W'((1 << SAT_COUNT_W) - 1)) ?
+            '1 : SAT_COUNT_W'(list_count_q[j][c]);
+      end
+      group_answer_partial_first[j] = !class_turn_q[j][CLASS_WRITE] &&
+          class_turn_q[j][CLASS_PARTIAL];
     end
   end
 

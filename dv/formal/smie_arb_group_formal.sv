@@ -64,7 +64,9 @@ module smie_arb_group_formal
       .credit_ar_room_q        (credit_ar_room),
       .credit_wq_room_q        (credit_wq_room),
       .credit_wtag_room_q      (credit_wtag_room),
-      .group_cand_a1_q         (group_cand)
+      .group_cand_a1_q         (group_cand),
+      .group_answer_count      (),
+      .group_answer_partial_first()
   );
 
   // reset in the first cycle, and again whenever the solver likes

@@ -1276,7 +1276,8 @@ task automatic test_three_appends();
   end
   cpl_min = 2;
   cpl_max = 12;
-  for (int i = 0; i < 6000; i++) begin
+  // W and a merge lane meet in one list a few times in 6,000 cycles, so the run goes on until once
+  for (int i = 0; i < 6000 || (shared == 0 && i < 60000); i++) begin
     step();
     if (optable_arb_append_valid == 3'b111) three++;
     for (int k = 1; k < 3; k++) begin
@@ -1710,6 +1711,289 @@ task automatic test_cap_read_share();
   capped_share("cap_read_share", '{2, 1, 2, 1}, OP_READ, 8, 52, 52, 0.90);
 endtask
 
+// answer of a held read of port 1 presented on its own port in the next cycle, and the cycle
+task automatic release_answer(int slot, output longint done_at);
+  rdone_hold[slot] = 1'b0;
+  step();
+  rdone_hold[slot] = 1'b1;
+  done_at = cycle;
+  if (!rdone_valid[1] || rdone_slot[1] != SLOT_W'(slot)) begin
+    fail($sformatf("answer of slot %0d not presented", slot));
+    done_at = -1;
+  end
+endtask
+
+// cycles from an answer to pick_q of the next normal pick of its slot by port 1, -1 for none
+task automatic answer_gap(int slot, longint done_at, int limit, output int gap);
+  gap = -1;
+  for (int i = 0; i < limit && gap < 0; i++) begin
+    step();
+    if (arb_optable_pick_valid && !arb_optable_pick_refuse && arb_optable_pick_list.src == 1 &&
+        arb_optable_pick_list.class_index == CLASS_READ &&
+        arb_optable_pick_list.slot == SLOT_W'(slot)) begin
+      gap = int'(cycle - done_at);
+    end
+  end
+endtask
+
+// the read slot that a1 of port 1 registers at the next edge while it is a late candidate
+function automatic int late_slot_next();
+  smie_arb_cand_t cand;
+  cand = u_arb.g_source[1].u_source.cand_a1;
+  return (cand.valid && cand.late && cand.class_index == CLASS_READ) ? int'(cand.slot) : -1;
+endfunction
+
+// a read answer of port 1 for the slot that the next cycle can present
+function automatic bit answer_due(int slot);
+  foreach (done_slot[1][0][i]) begin
+    if (done_slot[1][0][i] == slot && done_due[1][0][i] <= cycle + 1) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// the first of slots 40 to 47 from start on with a read waiting and its answer due, -1 for none
+function automatic int answer_slot(int start, int avoid_a, int avoid_b);
+  for (int i = 0; i < 8; i++) begin
+    int slot;
+    slot = 40 + (start - 40 + i) % 8;
+    if (slot != avoid_a && slot != avoid_b && waiting_reads(slot) > 0 && answer_due(slot)) begin
+      return slot;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic int longest(int gaps[$]);
+  int most;
+  most = -1;
+  foreach (gaps[i]) if (gaps[i] > most) most = gaps[i];
+  return most;
+endfunction
+
+// reads of port 1 waiting in the lists long enough for any path of the arbiter
+function automatic int waiting_reads(int slot);
+  int count;
+  count = 0;
+  foreach (active[i]) begin
+    if (reqs[i].src == 1 && reqs[i].slot == slot && reqs[i].kind == OP_READ && reqs[i].merged &&
+        !reqs[i].picked && reqs[i].t_merge + 10 <= cycle) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Port 1 reads through eight slots at a read cap of 1, answered in turn. The slot held late in
+// a2 is picked in the cycle of its answer, so pick_q follows one cycle after the answer, and
+// every other slot is picked from its answer register one cycle later.
+task automatic answer_turns(string what, int rounds, bit prefer_held, int min_held,
+                            int min_answered);
+  int held_gaps[$];
+  int answered_gaps[$];
+  for (int k = 0; k < rounds; k++) begin
+    int slot;
+    int gap;
+    int late;
+    longint done_at;
+    run_cycles($urandom_range(6, 3));
+    late = late_slot_next();
+    slot = 40 + k % 8;
+    if (prefer_held && k % 3 == 2 && late >= 0) slot = late;
+    if (waiting_reads(slot) == 0 || !answer_due(slot)) continue;
+    release_answer(slot, done_at);
+    if (done_at < 0) continue;
+    answer_gap(slot, done_at, 20, gap);
+    if (slot == late) held_gaps.push_back(gap);
+    else answered_gaps.push_back(gap);
+  end
+  $display("  %s: held slot picked %0d cycles after %0d answers, others %0d cycles after %0d",
+           what, longest(held_gaps), held_gaps.size(), longest(answered_gaps),
+           answered_gaps.size());
+  if (held_gaps.size() < min_held || answered_gaps.size() < min_answered) begin
+    fail($sformatf("%s: too few answers of a slot with a read waiting", what));
+  end
+  foreach (held_gaps[i]) begin
+    if (held_gaps[i] != 1) fail($sformatf("%s: held slot picked %0d cycles after its answer", what,
+                                          held_gaps[i]));
+  end
+  foreach (answered_gaps[i]) begin
+    if (answered_gaps[i] != 2) begin
+      fail($sformatf("%s: answered slot picked %0d cycles after its answer", what,
+                     answered_gaps[i]));
+    end
+  end
+endtask
+
+task automatic answer_slots_setup(int backlog);
+  saturate_ports('{});
+  cfg[1].slots = '{40, 41, 42, 43, 44, 45, 46, 47};
+  cfg[1].backlog = backlog;
+  cfg[1].enable = 1'b1;
+  for (int t = 40; t < 48; t++) begin
+    slot_max_rd[t] = CAP_W'(1);
+    rdone_hold[t]  = 1'b1;
+  end
+endtask
+
+task automatic answer_slots_end();
+  for (int t = 40; t < 48; t++) rdone_hold[t] = 1'b0;
+  drain(20000);
+endtask
+
+// eight capped slots of one port answered in turn, the port alone
+task automatic test_answer_slots();
+  answer_slots_setup(24);
+  run_cycles(100);
+  answer_turns("answer_slots", 48, 1'b1, 8, 24);
+  answer_slots_end();
+endtask
+
+// Port 1 of weight 255 beside three ports of partial writes, which leave the meter empty about
+// every other cycle. The cycle of an answer that loads a register keeps a token for the
+// answered pick.
+task automatic test_answer_meter();
+  answer_slots_setup(7);
+  src_weight[1] = WEIGHT_W'(255);
+  for (int s = 0; s < NUM_PORTS; s++) begin
+    if (s != 1) begin
+      cfg[s].kinds = '{OP_PWRITE};
+      cfg[s].backlog = 3;
+      cfg[s].enable = 1'b1;
+    end
+  end
+  run_cycles(200);
+  answer_turns("answer_meter", 64, 1'b0, 0, 24);
+  src_weight[1] = WEIGHT_W'(1);
+  answer_slots_end();
+endtask
+
+// Answers of two slots in consecutive cycles, first with picks open and then with the tweak
+// block raised in the cycle after the first answer. The two entries of the read register keep
+// both places, the older one offered first.
+task automatic test_answer_consecutive();
+  int done_gaps[2][$];
+  int blocked_gaps[2][$];
+  answer_slots_setup(24);
+  run_cycles(100);
+  for (int k = 0; k < 32; k++) begin
+    int slots[2];
+    int gaps[2];
+    longint done_at[2];
+    bit block;
+    block = k % 2;
+    run_cycles($urandom_range(8, 4));
+    slots[0] = answer_slot(40 + k % 8, late_slot_next(), -1);
+    if (slots[0] < 0 || answer_slot(slots[0] + 3, slots[0], -1) < 0) continue;
+    rdone_hold[slots[0]] = 1'b0;
+    step();
+    rdone_hold[slots[0]] = 1'b1;
+    done_at[0] = cycle;
+    slots[1] = answer_slot(slots[0] + 3, slots[0], late_slot_next());
+    if (slots[1] < 0) continue;
+    rdone_hold[slots[1]] = 1'b0;
+    step();
+    rdone_hold[slots[1]] = 1'b1;
+    done_at[1] = cycle;
+    if (!rdone_valid[1] || rdone_slot[1] != SLOT_W'(slots[1])) begin
+      fail("second answer not presented");
+      continue;
+    end
+    // no pick at all in the cycle after the first answer
+    tweak_block = block;
+    gaps = '{-1, -1};
+    for (int i = 0; i < 20 && (gaps[0] < 0 || gaps[1] < 0); i++) begin
+      step();
+      tweak_block = 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        if (gaps[j] < 0 && arb_optable_pick_valid && !arb_optable_pick_refuse &&
+            arb_optable_pick_list.src == 1 && arb_optable_pick_list.slot == SLOT_W'(slots[j])) begin
+          gaps[j] = int'(cycle - done_at[j]);
+        end
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (block) blocked_gaps[j].push_back(gaps[j]);
+      else done_gaps[j].push_back(gaps[j]);
+    end
+  end
+  $display("  answer_consecutive: picks %0d and %0d cycles after the answers, %0d and %0d with a blocked cycle",
+           longest(done_gaps[0]), longest(done_gaps[1]), longest(blocked_gaps[0]),
+           longest(blocked_gaps[1]));
+  if (done_gaps[0].size() < 4 || blocked_gaps[0].size() < 4) fail("too few answer pairs");
+  for (int j = 0; j < 2; j++) begin
+    foreach (done_gaps[j][i]) begin
+      if (done_gaps[j][i] != 2) fail($sformatf("answer %0d of a pair picked %0d cycles after it", j,
+                                               done_gaps[j][i]));
+    end
+    foreach (blocked_gaps[j][i]) begin
+      if (blocked_gaps[j][i] != 3) begin
+        fail($sformatf("answer %0d of a blocked pair picked %0d cycles after it", j,
+                       blocked_gaps[j][i]));
+      end
+    end
+  end
+  answer_slots_end();
+endtask
+
+// Slot 40 at a read cap of 2 and slots 41 to 47 at a cap of 1, every place taken. The two
+// answers of slot 40 come in consecutive cycles. The first is picked late from a2, which sets
+// the registered room of the slot, and the second, which finds the count raised by that pick,
+// is picked from its answer register while a2 holds another late slot.
+task automatic test_answer_stale_room();
+  int tries;
+  int done;
+  answer_slots_setup(24);
+  slot_max_rd[40] = CAP_W'(2);
+  run_cycles(100);
+  done = 0;
+  tries = 0;
+  while (done < 6 && tries < 400) begin
+    longint done_at[2];
+    int gaps[2];
+    int held_second;
+    bit loaded;
+    tries++;
+    step();
+    if (late_slot_next() != 40 || waiting_reads(40) < 2 || rd_out[40] != 2) continue;
+    rdone_hold[40] = 1'b0;
+    step();
+    done_at[0] = cycle;
+    step();
+    rdone_hold[40] = 1'b1;
+    done_at[1] = cycle;
+    held_second = int'(u_arb.source_cand_a2_q[1].slot);
+    if (!rdone_valid[1] || rdone_slot[1] != SLOT_W'(40)) begin
+      fail("second answer of slot 40 not presented");
+      continue;
+    end
+    gaps = '{-1, -1};
+    loaded = 1'b0;
+    for (int i = 0; i < 20 && gaps[1] < 0; i++) begin
+      if (arb_optable_pick_valid && !arb_optable_pick_refuse && arb_optable_pick_list.src == 1 &&
+          arb_optable_pick_list.slot == SLOT_W'(40)) begin
+        gaps[gaps[0] < 0 ? 0 : 1] = int'(cycle - done_at[gaps[0] < 0 ? 0 : 1]);
+      end
+      // the register entry that the second answer loads
+      if (cycle == done_at[1] + 1) begin
+        foreach (u_arb.answer_entry_a2_q[1][ANSWER_RD][e]) begin
+          smie_arb_answer_t entry;
+          entry = u_arb.answer_entry_a2_q[1][ANSWER_RD][e];
+          if (entry.valid && !entry.second && entry.slot == SLOT_W'(40)) loaded = 1'b1;
+        end
+      end
+      if (gaps[1] < 0) step();
+    end
+    done++;
+    $display("  answer_stale_room: picks %0d and %0d cycles after the two answers, slot %0d held, second answer %s",
+             gaps[0], gaps[1], held_second, loaded ? "loaded" : "not loaded");
+    if (gaps[0] != 1 || gaps[1] != 2) fail("slot 40 not picked one and two cycles after its answers");
+    if (!loaded) fail("second answer of slot 40 loaded no answer register");
+    run_cycles(20);
+  end
+  if (done < 6) fail("too few answer pairs of slot 40");
+  answer_slots_end();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "random": test_random();
@@ -1752,6 +2036,10 @@ task automatic run_test(string name);
     "capped_refill": test_capped_refill();
     "cap_partial_share": test_cap_partial_share();
     "cap_read_share": test_cap_read_share();
+    "answer_slots": test_answer_slots();
+    "answer_meter": test_answer_meter();
+    "answer_consecutive": test_answer_consecutive();
+    "answer_stale_room": test_answer_stale_room();
     "two_merges": test_two_merges();
     "lane1_line": test_lane1_line();
     "lane1_next": test_lane1_next();

@@ -57,7 +57,7 @@ one clock, targeted at 400 MHz on ASAP7.
   cycles. A registered three-stage deficit round robin tree over ports and
   slots applies per-slot caps, credits and a MAC-slot meter. A port's refusals
   take turns with its normal work, and a slot at its cap is picked in the
-  cycle its room returns.
+  cycle its room returns or in the next.
 - Full writes tagged and written, partial writes verified, merged and re-tagged,
   reads held until their tag compares and then released clean or with SLVERR
   and poison.
@@ -380,7 +380,7 @@ the run that lays it out.
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
-| `smie_arb` | `arb_small` (16 slots, its minimum) | yes |
+| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | yes, before the answer registers |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
@@ -438,10 +438,11 @@ pass fails the run until it is removed from the list. Three tests are listed.
 
 - `top_cap_slots` fails and is listed in `dv/known_issues.txt`. Port 1
   (weight 4) reading through two or eight slots at a read cap of 1 receives
-  0.351 and 0.332 of the share owed over the cycles in which one of its slots
-  has room and a waiting read (seed 309). Every returned place leaves the port
-  backlogged for at least three cycles before its earliest grant, which holds a
-  port of weight 4 of 7 to about 0.58 under the specification's definition
+  0.381 and 0.450 of the share owed over the cycles in which one of its slots
+  has room and a waiting read (seed 309). The test counts a returned read from
+  the return of its slot's room, while the specification counts it from its
+  earliest grant four cycles after the R handshake, at which the arbiter grants
+  it from a2 or one cycle later from an answer register
   (`doc/design_review.rst`, row 86).
 - `top_rate_weights` fails and is listed. With port weights 1, 1, 1 and 4 and
   reads alone, ports 0 to 2 receive 0.592 of their shares in their worst
@@ -470,13 +471,12 @@ pass fails the run until it is removed from the list. Three tests are listed.
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
-  balance (row 37). The late tier picks a capped slot in the cycle its room
-  returns only when that slot is the one its source offers, so a port with
-  several slots at their caps loses cycles at each return (rows 44 and 91,
-  `top_cap_slots` above). A capped port of partial writes of weight 2 or more
-  is picked at the first refill after each return, and when its answers come
-  in step with the refills the other ports receive about 0.81 to 0.87 of their
-  share in the op table unit testbench (row 85). Slot weights within a port are far from exact
+  balance (row 37). A capped port of partial writes that is picked at its
+  first chance after each return can leave the other ports as little as about
+  0.79 of their share under the specification's definition (rows 85 and 102).
+  The second of two answers of one class that return places to one port in the
+  same cycle is granted through a0, three cycles after its earliest grant
+  (row 97). Slot weights within a port are far from exact
   while another port takes every other pick (slots weighted 1 and 3 received
   897 and 1,103 picks in the op table unit test `refuse_share`, the same as
   before the change), because the slot deficits reach a0 a pick late. A
