@@ -474,15 +474,15 @@ Each port source has a read and a write answer register of two entries
 answer can load an entry when it opens the cap of its slot. Before the answers
 of the cycle, the slot's count plus a counted pick of the slot under the same
 cap in ``pick_q`` is at or above the cap as it is now, the next count is below
-it, and the slot is usable. These conditions are formed per slot from registers,
-and the answers enter only through the number of answers that each slot needs
-for room, as in the cap check of a2. A register takes the first such answer of
-its class, from its own port first and then in port order, for which its source
-has an entry to offer. An answer of one port is offered to every port source,
-because any source that uses the slot can take the place. The read register
-takes the Read list of the slot. The write register takes the Write or the
-Partial list, and when both have an entry to offer it takes the one that the
-class turn of the slot gives, as a0 would.
+it, and the slot is usable. These conditions are formed per slot, the first
+from registers and the cap alone, and selected by the slot of each answer. A
+register takes the first such answer of its class, from its own port first and
+then in port order, for which its source has an entry to offer. An answer of
+one port is offered to every port source, because any source that uses the
+slot can take the place. The read register takes the Read list of the slot.
+The write register takes the Write or the Partial list, and when both have an
+entry to offer it takes the one that the class turn of the slot gives, as a0
+would.
 
 An entry holds the list and the number of its entries that may be picked, which
 is the count of the list less its appends in the previous cycle and less a pick

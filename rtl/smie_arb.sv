@@ -120,7 +120,8 @@ module smie_arb
   logic           [NUM_SLOTS-1:0]                 cap_wr_return_a2;
   logic           [NUM_SLOTS-1:0]                 cap_rd_waiting_a2;
   logic           [NUM_SLOTS-1:0]                 cap_wr_waiting_a2;
-  logic           [NUM_SLOTS-1:0]                 slot_open_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_rd_open_a2;
+  logic           [NUM_SLOTS-1:0]                 cap_wr_open_a2;
   logic           [ NUM_SRCS-1:0][ NUM_SLOTS-1:0] answer_rd_waiting;
   logic           [ NUM_SRCS-1:0][ NUM_SLOTS-1:0] answer_wr_waiting;
   answer_set_t    [ NUM_SRCS-1:0]                 answer_entry_a2_q;
@@ -258,7 +259,8 @@ module smie_arb
           .cap_wr_return             (cap_wr_return_a2),
           .cap_rd_full               (cap_rd_full_a2),
           .cap_wr_full               (cap_wr_full_a2),
-          .slot_open                 (slot_open_a2),
+          .cap_rd_open               (cap_rd_open_a2),
+          .cap_wr_open               (cap_wr_open_a2),
           .group_answer_count        (source_answer_count[s]),
           .group_answer_partial_first(source_partial_first[s]),
           .append_valid_prev_q       (append_valid_prev_q),
@@ -304,23 +306,19 @@ module smie_arb
     end
   end
 
-  // Caps full before the answers of this cycle, from registers, and the slots whose answers
-  // open one. need is the number of answers that a slot needs for room.
+  // caps full before the answers of this cycle, and the slots whose answers open one
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
-      logic [NEED_W-1:0] rd_need;
-      logic [NEED_W-1:0] wr_need;
-      logic              rd_waiting;
-      logic              wr_waiting;
-      rd_need = NEED_W'(cap_rd_base[t]) - NEED_W'(keystore_arb_slot_max_rd[t]) + NEED_W'(1);
-      wr_need = NEED_W'(cap_wr_base[t]) - NEED_W'(keystore_arb_slot_max_wr[t]) + NEED_W'(1);
-      cap_rd_full_a2[t] = !rd_need[NEED_W-1] && (rd_need != '0);
-      cap_wr_full_a2[t] = !wr_need[NEED_W-1] && (wr_need != '0);
-      cap_rd_return_a2[t] = cap_rd_full_a2[t] && (rd_need <= NEED_W'(cap_rd_answers[t])) &&
-          keystore_arb_slot_usable[t];
-      cap_wr_return_a2[t] = cap_wr_full_a2[t] && (wr_need <= NEED_W'(cap_wr_answers[t])) &&
-          keystore_arb_slot_usable[t];
-      slot_open_a2[t] = keystore_arb_slot_usable[t] && !keystore_arb_slot_hold[t];
+      logic rd_waiting;
+      logic wr_waiting;
+      cap_rd_full_a2[t] = cap_rd_base[t] >= (CAP_W + 1)'(keystore_arb_slot_max_rd[t]);
+      cap_wr_full_a2[t] = cap_wr_base[t] >= (CAP_W + 1)'(keystore_arb_slot_max_wr[t]);
+      cap_rd_open_a2[t] = !cap_rd_full_a2[t] && keystore_arb_slot_usable[t] &&
+          !keystore_arb_slot_hold[t];
+      cap_wr_open_a2[t] = !cap_wr_full_a2[t] && keystore_arb_slot_usable[t] &&
+          !keystore_arb_slot_hold[t];
+      cap_rd_return_a2[t] = cap_rd_full_a2[t] && cap_rd_ok_a2[t] && keystore_arb_slot_usable[t];
+      cap_wr_return_a2[t] = cap_wr_full_a2[t] && cap_wr_ok_a2[t] && keystore_arb_slot_usable[t];
       rd_waiting = 1'b0;
       wr_waiting = 1'b0;
       for (int s = 0; s < NUM_PORTS; s++) begin
@@ -391,11 +389,9 @@ module smie_arb
     normal_gate_a2 = meter_ok && !keystore_arb_tweak_block;
   end
 
-  // A partial write picked in the cycle of an answer that loads a register would leave no token
-  // for the answered pick in the next cycle, so partial writes wait in that cycle. The reserve
-  // is skipped in the cycle after one, so that answers in every cycle cannot hold them off.
-  // Slot compares and answer counts are left out here to keep the path short, so a cap lowered
-  // below its count can reserve a token for nothing.
+  // A partial write picked while an answer loads a register would leave no token for the answered
+  // pick of the next cycle, so partial writes wait in that cycle, but never two cycles in a row.
+  // The answer counts are left out for a short path, so a lowered cap can reserve for nothing.
   always_comb begin
     logic returned;
     returned = 1'b0;

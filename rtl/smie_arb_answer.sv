@@ -18,10 +18,12 @@ module smie_arb_answer
     input logic [NUM_SLOTS-1:0] cap_rd_return,
     input logic [NUM_SLOTS-1:0] cap_wr_return,
 
-    // caps without room before the answers of this cycle, and usable slots without hold
+    // caps without room before the answers of this cycle, and caps with room in usable slots
+    // without hold
     input logic [NUM_SLOTS-1:0] cap_rd_full,
     input logic [NUM_SLOTS-1:0] cap_wr_full,
-    input logic [NUM_SLOTS-1:0] slot_open,
+    input logic [NUM_SLOTS-1:0] cap_rd_open,
+    input logic [NUM_SLOTS-1:0] cap_wr_open,
 
     // list counts of the source and the write class turn of each slot
     input logic [NUM_SLOTS-1:0][CAP_CLASSES-1:0][SAT_COUNT_W-1:0] group_answer_count,
@@ -68,7 +70,7 @@ module smie_arb_answer
     return vec & ~(below << 1);
   endfunction
 
-  // Entries an answer may offer: the count less the appends of the last cycle, which a0, a1
+  // An answer may offer the entries of a list less its appends of the last cycle, which a0, a1
   // and a2 could not pick yet, and less a pick in pick_q.
   always_comb begin
     for (int t = 0; t < NUM_SLOTS; t++) begin
@@ -173,13 +175,14 @@ module smie_arb_answer
     for (int k = 0; k < ANSWER_KINDS; k++) begin
       for (int e = 0; e < ANSWER_ENTRIES; e++) begin
         logic [SLOT_W-1:0] slot;
-        logic              full;
+        logic              listed;
         slot = answer_entry_a2_q[k][e].slot;
-        full = (k == ANSWER_RD) ? cap_rd_full[slot] : cap_wr_full[slot];
-        answer_room_a2[k][e] = answer_entry_a2_q[k][e].valid && !full &&
+        listed = answer_entry_a2_q[k][e].valid &&
             (answer_entry_a2_q[k][e].count >
              SAT_COUNT_W'(list_picked(answer_entry_a2_q[k][e].class_index, slot)));
-        answer_open_a2[k][e] = answer_room_a2[k][e] && slot_open[slot];
+        answer_room_a2[k][e] = listed &&
+            ((k == ANSWER_RD) ? !cap_rd_full[slot] : !cap_wr_full[slot]);
+        answer_open_a2[k][e] = listed && ((k == ANSWER_RD) ? cap_rd_open[slot] : cap_wr_open[slot]);
       end
     end
   end

@@ -319,7 +319,8 @@ f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
 `arb_source`, `arb_group`, `arb_small`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
 `optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
 (`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
-the RTL of their units is that of this tree. The runs of commits 37619fa
+the RTL of their units is that of this tree, except that `arb_small` was laid
+out before the arbiter's answer registers. The runs of commits 37619fa
 (`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
 (`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
 constrained with 0 ps, so their hold slack at the outputs is not that of the
@@ -517,7 +518,11 @@ pass fails the run until it is removed from the list. Three tests are listed.
   - `arb_small` meets setup at WC by only 34.0 ps. Its first run was stopped
     by the machine's memory limit in detailed routing while a gate-level build
     ran beside it, and the run was resumed from global routing, so its wall
-    time adds both parts. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+    time adds both parts. With the answer registers, synthesis alone
+    (`make pnr-synth-arb_small`) gives 79,149 cells in 9,120 µm² and a worst
+    setup slack before placement of +102.1 ps at WC and +1,088.7 ps at BC,
+    from a slot's read cap to a requester deficit, and the part has no layout
+    run on that RTL. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
     50,000 cells, and the top-level glue and the compare stage of
     `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
