@@ -751,8 +751,8 @@ levels.
      - Cap count and a pick against the cap of each slot, slot select (64 to 1), eligibility, tiered five-way deficit round robin with late candidates first, pick select
      - 30
    * - Answer registers from the answer inputs
-     - Answer slot decode, answers of each slot against the number needed, slot select (64 to 1), choice among four answers, entry select
-     - 24
+     - Answer slot decode, answers of each slot, next count against the cap, slot select (64 to 1), choice among four answers, entry select
+     - 33
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18
