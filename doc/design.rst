@@ -36,9 +36,11 @@ Units
        ready lists per source, slot and class, grant stages, refusal output,
        completions
    * - Arbiter
-     - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``
-     - List counts, tree of registered partial picks, two-level deficit round
-       robin, refusal picks, caps, credits, MAC-slot meter
+     - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``,
+       ``smie_arb_answer``
+     - List counts, tree of registered partial picks, answer registers,
+       two-level deficit round robin, refusal picks, caps, credits, MAC-slot
+       meter
    * - Key store
      - ``smie_keystore``, ``smie_keystore_keyuse``
      - Slot table, key RAM copies, key-use counters, BIND, RELEASE and KEYLOAD
@@ -347,8 +349,9 @@ usable), and completes.
 
 Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
 the merge, wake and grant stage valid bits, and, in the arbiter, the list
-counts, candidate registers of a0, a1 and a2, the pick history, pointers,
-deficits, meter, credit and cap counters. The head, tail, next and entry field
+counts, candidate registers of a0, a1 and a2, the answer registers with the
+appends of the previous cycle that they subtract, the pick history, pointers,
+deficits, meter with its reserve flag, credit and cap counters. The head, tail, next and entry field
 tables need no reset, because only entries and lists marked valid, queued or
 nonempty are read.
 
@@ -387,9 +390,12 @@ Stage  Inputs                               Output register
 a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
-a2     Source candidates, the picks of      ``pick_q``
-       the last three cycles, the answers
-       of this cycle
+a1     Answers of this cycle, list counts,  Read and write answer registers of
+       cap counts as registered             two entries per port source (16)
+a2     Source candidates, answer            ``pick_q``
+       registers, the picks of the last
+       three cycles, the answers of this
+       cycle
 =====  ===================================  =====================================
 
 In a0 every slot leaf marks each nonempty list as a refusal, normal or late
@@ -429,9 +435,9 @@ registered room the same pick comes three cycles later, after a0 and a1. A
 late candidate is offered only when its group or source has no other
 candidate, so it never displaces one. A group with several late slots turns
 round robin over them, so with several capped slots of one source the slot
-held in a2 is not necessarily the one whose answer comes next. The others take
-the path through a0 and are offered as normal candidates with no preference
-over the other slots of their source.
+held in a2 is often not the one whose answer comes next. The answer registers
+described below offer the place of such a slot to a2 one cycle later than the
+late path.
 
 Each slot has two cap counts of 8 bits, ``cap_rd_count_q`` for reads under
 ``max_rd`` and ``cap_wr_count_q`` for OP_WRITE and OP_PWRITE under ``max_wr``.
@@ -463,14 +469,70 @@ candidate of the slot that a2 holds can be picked in T+1, and a0 sees the room
 in T+2. ``smie_arb_chk`` asserts that the answers never take a count below zero
 and that a counted pick finds its count below the cap in force at the pick.
 
-The earliest grant after an answer follows from this. With the handshake in T,
-the pick in T+1 and the grant two stages after ``pick_q`` in T+4, a port whose
-place under a cap returns is backlogged under the share definition of
-``doc/interface.rst`` for at least L = 3 cycles before it is granted. A port of
-weight fraction f that receives c MAC slots for each returned place can
-therefore receive at most c / (L x f) of the share it is owed. Reads reach 0.90
-of their share this way only up to f = 0.37, and a port of weight 4 of 7 that
-reads through slots at a read cap of 1 is held to about 0.58.
+Each port source has a read and a write answer register of two entries
+(``answer_entry_a2_q``), loaded beside a1 from the answers of each cycle. An
+answer can load an entry when it opens the cap of its slot. Before the answers
+of the cycle, the slot's count plus a counted pick of the slot under the same
+cap in ``pick_q`` is at or above the cap as it is now, the next count is below
+it, and the slot is usable. These conditions are formed per slot, the first
+from registers and the cap alone, and selected by the slot of each answer. A
+register takes the first such answer of its class, from its own port first and
+then in port order, for which its source has an entry to offer. An answer of
+one port is offered to every port source, because any source that uses the
+slot can take the place. The read register takes the Read list of the slot.
+The write register takes the Write or the Partial list, and when both have an
+entry to offer it takes the one that the class turn of the slot gives, as a0
+would.
+
+An entry holds the list and the number of its entries that may be picked, which
+is the count of the list less its appends in the previous cycle and less a pick
+of the list in ``pick_q``, saturated at 7. Without the appends of the previous
+cycle, no entry is picked sooner after its append than through a0, a1 and a2.
+An entry is offered in the two cycles after its load, which covers the time
+until a0 and a1 offer the slot as normal from the registered room. At the end of
+its first cycle its count falls by a pick of its list in ``pick_q``, and at the
+end of its second cycle it is cleared. A load takes the entry that is not in its
+first cycle. A register loads at most once per cycle, so no entry is replaced
+while it can still be offered, and answers in consecutive cycles each keep
+their place. When two answers of one class return places to one source in the
+same cycle, the second is not loaded, and its slot is offered through a0.
+
+a2 checks an entry from registers alone. Its count must be above a pick of the
+same list in ``pick_q``, and its slot must be usable and without hold as they
+are now. The count register of its slot plus a counted pick of the slot under
+the same cap in ``pick_q`` must be below the slot's cap as it is now, so a cap
+lowered after the answer is obeyed. The count register already includes the
+answer that loaded the entry. The credits of the class, the meter, the reserve
+described with the meter and ``keystore_arb_tweak_block`` are checked as for a
+normal candidate. The answers of the current cycle are left out, which can only
+delay a pick. An entry whose slot became unusable, whose list was emptied by the
+picks since the answer, or whose place was taken by another pick therefore
+fails its check.
+
+A port source offers one candidate to the five-way choice. Its answer entries
+come first when one of them passes its checks, the entry in its second cycle
+ahead of one in its first cycle and reads ahead of writes. Otherwise the
+candidate held from a1 is offered, so an entry that fails never hides a held
+late candidate whose room returns in the cycle. A held refusal or normal
+candidate gives way for the cycle because a0 and a1 offer its slot again, while
+an answered place is offered only for two cycles. An answered pick takes from
+the held candidate whether its source had a positive candidate, which decides
+the refill of the source's slots. Its slot is charged only down to zero when the
+held candidate is late or absent, because its source then had no refusal or
+normal candidate, as at a late pick.
+
+With the upstream R or B handshake in cycle T, a late candidate held in a2 is
+picked in T+1 at the earliest, with ``pick_q`` in T+2, and granted in T+4. The
+place of any other capped slot of a port source is picked from an answer entry
+in T+2 at the earliest and granted in T+5. Places returned to one source in
+consecutive cycles are picked in T+2 and T+3 when the source is picked at each
+chance, and so are a read and a write answer of the same cycle. A place that is
+not picked within the two cycles of its entry, and the second of two answers of
+one class in the same cycle, come back through a0 and a1, which pick them in T+4
+at the earliest and grant them in T+7. An answered candidate is not picked in
+T+1, because the slot of an answer arrives 500 ps into the cycle, and its list
+count, slot state and cap would have to be selected from it ahead of the
+five-way choice.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -479,13 +541,13 @@ the shares. The class turn of a slot advances only at a pick of the slot, so
 that its reads and writes share its grants even when one class is offered more
 often.
 
-a2 serves five requesters, the source candidates. A requester is eligible when
-its candidate passes the exact checks below. The choice is a deficit round
-robin over the five, with the port weights and the maintenance weight. A normal
-pick is charged its MAC cost and a refusal is charged one slot, to the source
-and to the slot (or to the source's refusal list), so refusals take a share of
-their own source and slot and never more. A source's refusals and its normal
-work take turns in its slot and group choices, so neither holds back the
+a2 serves five requesters, the sources. A requester is eligible when the
+candidate that it offers passes the exact checks below. The choice is a deficit
+round robin over the five, with the port weights and the maintenance weight. A
+normal pick is charged its MAC cost and a refusal is charged one slot, to the
+source and to the slot (or to the source's refusal list), so refusals take a
+share of their own source and slot and never more. A source's refusals and its
+normal work take turns in its slot and group choices, so neither holds back the
 other. Among eligible requesters a positive deficit goes first in round-robin
 order. When no eligible requester is positive but a requester with a candidate
 still is, the pick is made among the eligible ones without a refill, so that a
@@ -496,30 +558,31 @@ none is. A refill is made only in a cycle with a pick, so no deficit changes in
 a cycle without an eligible requester, for example while the meter is empty.
 Within the tier that makes the pick, eligible late candidates go first, in
 round-robin order among themselves, because they have waited for their room. A
-requester is late when its a1 register marks its candidate late, and a late
-candidate is eligible only when its room has returned. The round-robin pointer
-of a2 moves past the picked requester at every pick, a late-first pick
-included. The refill pick must respect the refilled deficits, because a
-requester whose charge exceeds its quantum (a weight-1 source of partial
-writes) would otherwise take the refill picks in turn with the others and run
-into debt that it never repays, and would receive more than its share while
-the others receive less.
+requester is late when the candidate it offers is a late one held from a1 or an
+answered one, and a late candidate is eligible only when its room has returned.
+The round-robin pointer of a2 moves past the picked requester at every pick, a
+late-first pick included. The refill pick must respect the refilled deficits,
+because a requester whose charge exceeds its quantum (a weight-1 source of
+partial writes) would otherwise take the refill picks in turn with the others
+and run into debt that it never repays, and would receive more than its share
+while the others receive less.
 
 A pick made while no other requester has a candidate is charged only down to
 zero, and a deficit that is already negative keeps its value. A source has a
 candidate when its a1 register holds a refusal candidate, or a normal or late
-candidate with cap and credit room by the exact checks of this cycle. A late
-candidate also needs its list count above the picks in flight, because a1
-offers it only when its source has nothing else. Such a candidate counts also
+candidate with cap and credit room by the exact checks of this cycle, or when
+one of its answer registers holds a candidate with that room. A late or answered
+candidate also needs its list count above the picks in flight, because it can
+stay in its register after its list has emptied. Such a candidate counts also
 when another check holds it back (the slot state, the meter or
 ``keystore_arb_tweak_block``, and for a normal candidate the list count). A
 candidate without cap or credit room counts as none, so it does not hold back
 the refill. A refill treats each requester in one of three ways. Refilled as
 backlogged, a positive deficit is set to the quantum and one at or below zero
-gains the quantum. Refilled as idle, the deficit becomes the smaller of zero
-and the deficit plus the quantum, so a positive balance is lost and any debt is
-kept less one quantum. Kept, the deficit does not change. The quantum is the
-weight, and one for a weight of zero.
+gains the quantum. Refilled as idle, the deficit becomes the smaller of zero and
+the deficit plus the quantum, so a positive balance is lost and any debt is kept
+less one quantum. Kept, the deficit does not change. The quantum is the weight,
+and one for a weight of zero.
 
 ==============================================  ==================
 Requester at a refill                           Refilled
@@ -531,39 +594,54 @@ Partial write without cap room                  Kept
 Without a candidate                             As idle
 ==============================================  ==================
 
+The first row that fits any candidate of the requester decides, and an
+answered candidate without cap room is left out.
+
 The share definition owes a source nothing while it has no room under its cap,
 but it owes a source that waits for credits its share, so a source that waits
-for credits keeps its balance without holding back the refill. A capped source
-of reads or full writes keeps a balance of at most one quantum. It is positive
-when its room returns once a refill has come while it was capped, provided
-that its deficit before that refill was above minus its quantum, and it is then
-picked late first in the positive tier. It receives one MAC slot for each
-return, more than the share owed to it over the three cycles from its answer
-to its grant, and the other ports keep at least about 0.91 of their share, the
-least for a reading port of weight fraction near 0.17 answered at about its
-share. A capped source of partial writes keeps its deficit, because its two MAC
-slots exceed that share by more than the other ports can give. A weight-1
-source of partial writes, usually left at -1 by its pick, then waits for two
-refills after its room returns. A source of partial writes of weight 2 or more
-is usually left at zero or above by its pick and is picked at the first refill
-after its room returns. When its answers come in step with the refills, the
-other ports receive about 0.81 to 0.87 of their share in the cases measured.
+for credits keeps its balance without holding back the refill. A request whose
+place returns with the upstream handshake in cycle T has work from T+1 and is
+backlogged from its earliest grant in T+4. Picked at its first chance it is
+granted in T+4 from a2 or in T+5 from an answer entry, so it is backlogged for
+at most one cycle and receives one MAC slot, at least the share owed to it.
+
+A capped source of reads or full writes keeps a balance of at most one quantum.
+It is positive when its room returns once a refill has come while it was
+capped, provided that its deficit before that refill was above minus its
+quantum, and it is then picked late first in the positive tier. Its balance
+holds it to about its weight fraction f of the MAC slots, and each return gives
+it work in H cycles in which the others are owed less, H = 3 for a late pick
+from a2 and H = 4 for a pick from an answer entry. With one return for every
+1/f MAC slots, which is the worst case, the others receive
+(1 - f) / (1 - H x f²) of their share, at least 0.908 at f near 0.18 for H = 3
+and 0.933 at f near 0.13 for H = 4.
+
+A capped source of partial writes keeps its deficit, because its two MAC slots
+exceed that share by more than the other ports can give. A weight-1 source of
+partial writes, usually left at -1 by its pick, then waits for two refills
+after its room returns. A source of partial writes of weight 2 or more is
+usually left at zero or above by its pick and is picked at the first refill
+after its room returns. Held to its weight fraction of the MAC slots and picked
+at its first chance, it leaves the others (1 - f) / (1 - H x f² / 2) of their
+share in the same worst case, about 0.79 at f near 0.42 for H = 3 and 0.85 at f
+near 0.29 for H = 4, below the 0.90 of the specification.
 
 Nothing is owed to the others while they have no work, so a source that sends
 partial writes alone carries no debt into the time when the others return.
 
-a2 checks every candidate exactly. The list count minus the picks of the same
-list made in the last three cycles must be above zero. A normal candidate also
-needs its slot usable and without hold as they are now, the stale bit clear for
-a write-back, room under the slot's current cap as given above, the credits of
-the class above a pick in ``pick_q`` that takes the same credit, a meter of at least one token
-and ``keystore_arb_tweak_block`` low, and a late candidate is checked in the
-same way. A refusal candidate must still meet the condition that made it one in
-a0: its slot not usable, or for a write-back the stale bit set. A candidate of
-a refusal list needs only its count. A candidate that fails is not picked in this cycle, and its
-source offers another candidate in the next. A normal candidate whose slot has
-become unusable or whose write-back has become stale is therefore never picked
-as normal.
+a2 checks every candidate exactly. For a candidate held from a1, the list count
+minus the picks of the same list made in the last three cycles must be above
+zero. A normal candidate also needs its slot usable and without hold as they are
+now, the stale bit clear for a write-back, room under the slot's current cap as
+given above, the credits of the class above a pick in ``pick_q`` that takes the
+same credit, a meter of at least one token and ``keystore_arb_tweak_block`` low,
+and a late candidate is checked in the same way. An answered candidate is
+checked from its own registers as given above. A refusal candidate must still
+meet the condition that made it one in a0: its slot not usable, or for a
+write-back the stale bit set. A candidate of a refusal list needs only its
+count. A candidate that fails is not picked in this cycle, and its source offers
+another candidate in the next. A normal candidate whose slot has become unusable
+or whose write-back has become stale is therefore never picked as normal.
 
 The credit counters and the cap counts rise at the edge after the pick, when
 ``pick_q`` is valid, and the list counts fall at the same edge. A refusal still
@@ -625,11 +703,27 @@ interval has plus the cap and the raw reads granted in it. They reach the input 
 grants (see `MAC pipeline`_), so the lines offered to the input in a given
 interval can still exceed it for a while.
 
+A pick of cost 2 leaves the meter without a token in the next cycle, in which a
+new answer entry is first offered. In a cycle in which an answer can load an
+entry, a normal candidate of cost 2 is therefore not eligible, unless it is a
+late candidate held in a2, whose own room can return in that cycle. The
+condition (``meter_reserve_a2``) is formed per slot from registers, as a cap
+full before the answers, a usable slot and an entry that some port source
+would offer, and selected by the answer slots, so a cap lowered below its count
+can hold a partial write back for nothing. The reserve is skipped in the cycle
+after one, so that answers in every cycle cannot hold partial writes off. An
+entry loaded in such a cycle can find the meter empty and is then picked in its
+second cycle.
+
 The estimates below count two-input gate levels from register to register, and
-for a2 also from the answer inputs, which reach a unit synthesized alone 500 ps
-after the clock (see `Synthesis`_).
-They have not been compared stage by stage with the synthesized netlist, whose
-report gives only the worst path into each unit.
+for a2 and the answer registers also from the answer inputs, which reach a unit
+synthesized alone 500 ps after the clock (see `Synthesis`_). They have not
+been compared stage by stage with the synthesized netlist, whose report gives
+only the worst path into each unit. A source is late when its held candidate is
+late or an answer entry passes, so the late flag does not wait for the checks of
+the held candidate. An answered candidate joins the held candidate's eligibility
+beside the refusal check, so the path through the held candidate keeps its
+levels.
 
 .. list-table::
    :header-rows: 1
@@ -650,6 +744,15 @@ report gives only the worst path into each unit.
    * - a2 from the answer inputs
      - Answer slot compares, answers against the number needed, eligibility, tiered five-way deficit round robin with late candidates first, pick select
      - 24
+   * - a2 from the answer inputs through the reserve
+     - Reserve condition select (64 to 1), eight answers, eligibility, tiered five-way deficit round robin with late candidates first, pick select
+     - 26
+   * - a2 from the answer registers
+     - Cap count and a pick against the cap of each slot, slot select (64 to 1), eligibility, tiered five-way deficit round robin with late candidates first, pick select
+     - 30
+   * - Answer registers from the answer inputs
+     - Answer slot decode, answers of each slot, next count against the cap, slot select (64 to 1), choice among four answers, entry select
+     - 33
    * - Merge select
      - Wrap-safe time compares of five heads and a next, line equalities, lane select
      - 18

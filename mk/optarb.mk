@@ -7,10 +7,10 @@ OPTARB_TEST ?= all
 OPTABLE_SRC := rtl/smie_optable_merge.sv rtl/smie_optable_lists.sv rtl/smie_optable_wake.sv \
   rtl/smie_optable.sv
 OPTABLE_CHK := rtl/chk/smie_optable_chk.sv rtl/chk/smie_optable_bind.sv
-ARB_SRC := rtl/smie_arb_group.sv rtl/smie_arb_source.sv rtl/smie_arb.sv
+ARB_SRC := rtl/smie_arb_group.sv rtl/smie_arb_source.sv rtl/smie_arb_answer.sv rtl/smie_arb.sv
 ARB_CHK := rtl/chk/smie_arb_chk.sv rtl/chk/smie_arb_group_chk.sv rtl/chk/smie_arb_bind.sv
 OPTARB_TB := dv/unit/optarb/smie_optarb_tb.sv dv/unit/optarb/smie_optarb_exit.cpp
-OPTARB_DEPS := rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \
+OPTARB_DEPS := rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) $(ARB_SRC) $(ARB_CHK) $(OPTARB_TB) \
   dv/unit/optarb/smie_optarb_tests.svh
 
 $(OPTARB_BIN): $(OPTARB_DEPS) $(COV_VLT)
@@ -18,7 +18,7 @@ $(OPTARB_BIN): $(OPTARB_DEPS) $(COV_VLT)
 	@$(call cpu_time,test-optarb) $(VERILATE) --timescale 1ns/1ps --assert $(VERILATOR_LONG_CXX) \
 	  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique -Idv/unit/optarb \
 	  $(COV_FLAGS) --top-module smie_optarb_tb --Mdir $(OPTARB_BUILD)/obj -o smie_optarb_tb \
-	  rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(ARB_SRC) $(OPTABLE_CHK) $(ARB_CHK) $(OPTARB_TB)
+	  rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(OPTABLE_SRC) $(ARB_SRC) $(OPTABLE_CHK) $(ARB_CHK) $(OPTARB_TB)
 	@+$(call cpu_time,test-optarb) $(call model_cxx,$(OPTARB_BUILD)/obj,smie_optarb_tb,$(MODEL_CXX_FAST))
 
 .PHONY: test-optarb lint-optarb
@@ -38,11 +38,11 @@ test-optarb: $(OPTARB_BIN)
 	done; echo "$$pass passed, $$fail failed"; exit $$status
 
 lint-optarb:
-	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) \
+	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) \
 	  --top-module smie_optable
-	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(ARB_SRC) $(ARB_CHK) --top-module smie_arb
-	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) --top smie_optable
-	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv $(ARB_SRC) $(ARB_CHK) --top smie_arb
+	verilator --lint-only -Wall rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(ARB_SRC) $(ARB_CHK) --top-module smie_arb
+	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(OPTABLE_SRC) $(OPTABLE_CHK) --top smie_optable
+	slang --quiet rtl/smie_pkg.sv rtl/smie_list_pkg.sv rtl/smie_arb_pkg.sv $(ARB_SRC) $(ARB_CHK) --top smie_arb
 
 # one test on one seed, ending at its first failing check (ONE_TEST, ONE_SEED)
 .PHONY: test-optarb-build test-optarb-one test-optarb-list

@@ -1,5 +1,6 @@
 rtl/smie_pkg.sv
 rtl/smie_list_pkg.sv
+rtl/smie_arb_pkg.sv
 rtl/smie_regs_pkg.sv
 rtl/smie_rst_sync.sv
 rtl/smie_fifo.sv
@@ -27,6 +28,7 @@ rtl/smie_optable_wake.sv
 rtl/smie_optable.sv
 rtl/smie_arb_group.sv
 rtl/smie_arb_source.sv
+rtl/smie_arb_answer.sv
 rtl/smie_arb.sv
 rtl/smie_wpath_lineq.sv
 rtl/smie_wpath.sv

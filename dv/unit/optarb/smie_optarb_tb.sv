@@ -1,6 +1,7 @@
 module smie_optarb_tb;
   import smie_pkg::*;
   import smie_list_pkg::*;
+  import smie_arb_pkg::*;
 
   import "DPI-C" function void smie_optarb_exit(input int code);
 
@@ -1116,6 +1117,10 @@ module smie_optarb_tb;
         "capped_refill",
         "cap_partial_share",
         "cap_read_share",
+        "answer_slots",
+        "answer_meter",
+        "answer_consecutive",
+        "answer_stale_room",
         "two_merges",
         "lane1_line",
         "lane1_next",

@@ -57,7 +57,7 @@ one clock, targeted at 400 MHz on ASAP7.
   cycles. A registered three-stage deficit round robin tree over ports and
   slots applies per-slot caps, credits and a MAC-slot meter. A port's refusals
   take turns with its normal work, and a slot at its cap is picked in the
-  cycle its room returns.
+  cycle its room returns or in the next.
 - Full writes tagged and written, partial writes verified, merged and re-tagged,
   reads held until their tag compares and then released clean or with SLVERR
   and poison.
@@ -317,7 +317,8 @@ f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
 `arb_source`, `arb_group`, `arb_small`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
 `optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
 (`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
-the RTL of their units is that of this tree. The runs of commits 37619fa
+the RTL of their units is that of this tree, except that `arb_small` was laid
+out before the arbiter's answer registers. The runs of commits 37619fa
 (`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
 (`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
 constrained with 0 ps, so their hold slack at the outputs is not that of the
@@ -378,7 +379,7 @@ the run that lays it out.
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
-| `smie_arb` | `arb_small` (16 slots, its minimum) | yes |
+| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | yes, before the answer registers |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
@@ -455,13 +456,12 @@ pass fails the run until it is removed from the list. Two tests are listed.
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
-  balance (row 37). The late tier picks a capped slot in the cycle its room
-  returns only when that slot is the one its source offers, so a port with
-  several slots at their caps loses cycles at each return (rows 44 and 91,
-  `top_cap_slots` above). A capped port of partial writes of weight 2 or more
-  is picked at the first refill after each return, and when its answers come
-  in step with the refills the other ports receive about 0.81 to 0.87 of their
-  share in the op table unit testbench (row 85). Slot weights within a port are far from exact
+  balance (row 37). A capped port of partial writes that is picked at its
+  first chance after each return can leave the other ports as little as about
+  0.79 of their share under the specification's definition (rows 85 and 107).
+  The second of two answers of one class that return places to one port in the
+  same cycle is granted through a0, three cycles after its earliest grant
+  (row 102). Slot weights within a port are far from exact
   while another port takes every other pick (slots weighted 1 and 3 received
   897 and 1,103 picks in the op table unit test `refuse_share`, the same as
   before the change), because the slot deficits reach a0 a pick late. A
@@ -499,7 +499,11 @@ pass fails the run until it is removed from the list. Two tests are listed.
   - `arb_small` meets setup at WC by only 34.0 ps. Its first run was stopped
     by the machine's memory limit in detailed routing while a gate-level build
     ran beside it, and the run was resumed from global routing, so its wall
-    time adds both parts. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+    time adds both parts. With the answer registers, synthesis alone
+    (`make pnr-synth-arb_small`) gives 79,149 cells in 9,120 µm² and a worst
+    setup slack before placement of +102.1 ps at WC and +1,088.7 ps at BC,
+    from a slot's read cap to a requester deficit, and the part has no layout
+    run on that RTL. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
     50,000 cells, and the top-level glue and the compare stage of
     `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
