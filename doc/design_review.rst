@@ -699,10 +699,12 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        picked, so it receives 0.69 to 0.79 of its share under any input rule
        (0.42 to 0.46 under the rule of row 64)
      - Major
-     - None yet. A port could be counted as not backlogged while the
-       downstream limit of its request's class is full, which needs a change
-       of the specification. Listed in the README's known issues
-     - No test yet
+     - The specification counts a request as backlogged only from its
+       earliest grant and divides the MAC slot among the sources with work,
+       so a port whose full writes are granted at their earliest grant is
+       owed little while it waits. Port 2 receives 1.962 of its share in its
+       lowest window (seed 315)
+     - ``top_write_share``
    * - 74
      - Reads granted in cycles 0 to 99 and full writes in cycles 100 to 199 of
        every 200 at 0.9 per cycle. In the overlap the turn gives write tags one
@@ -830,11 +832,10 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
      - The specification counts a returned request from its earliest grant,
        four cycles after the handshake. The late path grants it in T+4 and
        the answer registers (rows 101 to 103) in T+5, so a port picked at its
-       first chance is backlogged for at most one cycle per return. The
-       test still counts from the room return and gives 0.381 and 0.450,
-       listed in ``dv/known_issues.txt``, and the grant monitor gives 1.085
-       and 0.941
-     - ``top_cap_slots``, failing
+       first chance is backlogged for at most one cycle per return. Port 1
+       receives 2.831 of its share with two slots and 1.873 with eight, and
+       1.907 in ``top_cap_slots_return``
+     - ``top_cap_slots``, ``top_cap_slots_return``
    * - 87
      - The answer inputs passed through the per-slot next count, the compare
        with the cap and the slot select before the five-way deficit round
@@ -870,9 +871,8 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        up or emptied depended on which of its late slots sat in a1
      - Minor
      - Such a source is refilled as backlogged and still does not hold back
-       the refill. ``top_write_share`` gives 0.738 with this rule and 0.732
-       without it, and the other share tests are unchanged
-     - ``top_write_share``, failing for row 73, ``top_fairness_debt``
+       the refill
+     - ``top_write_share``, ``top_fairness_debt``
    * - 91
      - With several capped slots of one source, a slot whose room returns
        through a0 has no late-first preference
@@ -881,8 +881,9 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        after the late path (rows 101 to 103) rather than through a0. In
        ``top_cap_slots`` a read waiting when its slot's room returns is
        granted 4.6 cycles after the R handshake with two slots and 4.9 with
-       eight, against 5.0 and 7.4 through a0
-     - ``top_cap_slots``, failing, unit test ``answer_slots``
+       eight, against 5.0 and 7.3 through a0
+     - ``top_cap_slots``, ``top_cap_slots_return``, unit test
+       ``answer_slots``
    * - 92
      - The text did not say how many answers come in a cycle, which
        operations are answered, or whether a release or bind clears the cap

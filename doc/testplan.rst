@@ -896,13 +896,11 @@ the cycles from the R handshake that returned a slot's room to the grant of the
 read of port 1 that waited for it.
 
 Both tests print the mean and least of those cycles. With the current arbiter,
-seeds 307, 308, 309 and 318 (``make test``) give the lowest shares below.
-``top_cap_slots`` and ``top_cap_slots_return`` fail and are listed in
-``dv/known_issues.txt``. A read of port 1 waiting when its slot's room returns
-is granted 5.0 cycles after the R handshake on average with two slots, 7.3 with
-eight and 7.4 in ``top_cap_slots_return`` (7 cycles in 700 of its 1,867 reads),
-and 4 at the least. Port 1 is thus backlogged for about three cycles for each
-read it receives, at 4/7 of a MAC slot per cycle.
+seeds 307, 308, 309 and 318 (``make test``) give the lowest shares below. A read
+of port 1 waiting when its slot's room returns is granted 4.6 cycles after the
+R handshake on average with two slots, 4.9 with eight and 4.9 in
+``top_cap_slots_return`` (5 cycles in 1,752 of its 1,919 reads), and 4 at the
+least.
 
 .. list-table::
    :header-rows: 1
@@ -918,13 +916,13 @@ read it receives, at 4/7 of a MAC slot per cycle.
      - 0.985 (port 2)
      - 0.985
    * - ``top_cap_slots``, 2 slots
-     - 1.046 (ports 2 and 3), port 1 1.711
+     - 1.038 (ports 2 and 3), port 1 2.831
      - the same
    * - ``top_cap_slots``, 8 slots
-     - 0.608 (port 1)
+     - 1.164 (ports 0, 2 and 3), port 1 1.873
      - the same
    * - ``top_cap_slots_return``
-     - 0.578 (port 1)
+     - 1.163 (ports 0, 2 and 3), port 1 1.907
      - the same
 
 Correction search

@@ -433,26 +433,13 @@ clear their records with one `undefine`.
 
 Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
-pass fails the run until it is removed from the list. Two tests are listed.
+pass fails the run until it is removed from the list. No test is listed.
 
-- `top_cap_slots` fails and is listed in `dv/known_issues.txt`. Port 1
-  (weight 4) reading through eight slots at a read cap of 1 receives 0.608 of
-  its share in its worst window (seed 309), and 1.711 with two slots. A read
-  waiting when its slot's room returns is granted 7.3 cycles after the R
-  handshake on average, while its earliest grant is 4 cycles after it, so the
-  port is backlogged for about three cycles for each read it receives
-  (`doc/design_review.rst`, row 86).
-- `top_cap_slots_return` fails and is listed. The same port on slots 40 to 47
-  beside ports at caps of 255 receives 0.578 of its share (seed 318), with its
-  reads granted 7.4 cycles after the R handshake that returned their room on
-  average.
-- The arbitration section of `doc/interface.rst` holds a request to eight
-  cycles after the grant of its same-ID predecessor of another slot or class
-  only when it was merged before that grant, while the share definition lists
-  that grant among the events of the earliest grant without the condition. The
-  ports do not show the merge, so the share tests count grants sooner than
-  eight cycles after such a grant without failing on them (14 in `top_fairness`,
-  seed 54, each five to seven cycles after the predecessor's grant).
+- The share tests do not check the eight-cycle bound after the grant of a
+  same-ID predecessor of another slot or class, because it holds only for a
+  request merged before that grant and the ports do not show the merge. They
+  count the grants sooner than eight cycles after such a grant (15 in
+  `top_fairness`, seed 54, each five to seven cycles after it).
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
