@@ -439,7 +439,7 @@ pass fails the run until it is removed from the list. No test is listed.
   same-ID predecessor of another slot or class, because it holds only for a
   request merged before that grant and the ports do not show the merge. They
   count the grants sooner than eight cycles after such a grant (15 in
-  `top_fairness`, seed 54, each five to seven cycles after it).
+  `top_fairness`, seed 54).
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
   zero (row 34), and a source without a candidate at a refill loses its
