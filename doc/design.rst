@@ -37,7 +37,7 @@ Units
        completions
    * - Arbiter
      - ``smie_arb``, ``smie_arb_group``, ``smie_arb_source``,
-       ``smie_arb_answer``
+       ``smie_arb_answer``, ``smie_arb_pkg``
      - List counts, tree of registered partial picks, answer registers,
        two-level deficit round robin, refusal picks, caps, credits, MAC-slot
        meter
@@ -347,13 +347,10 @@ operations waits for them, because each one becomes ready when its predecessors
 finish, is picked as a refusal from its class list (the slot is no longer
 usable), and completes.
 
-Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits,
-the merge, wake and grant stage valid bits, and, in the arbiter, the list
-counts, candidate registers of a0, a1 and a2, the answer registers with the
-appends of the previous cycle that they subtract, the pick history, pointers,
-deficits, meter with its reserve flag, credit and cap counters. The head, tail, next and entry field
-tables need no reset, because only entries and lists marked valid, queued or
-nonempty are read.
+Reset clears the valid, state, pending, tail-bit, link-valid and nonempty bits
+and the merge, wake and grant stage valid bits. The head, tail, next and entry
+field tables need no reset, because only entries and lists marked valid, queued
+or nonempty are read.
 
 The correction search drives ``search_optable_job_stale``, one level per job.
 Merge stage 1 records the job of each unmarked write-back by slot
@@ -372,10 +369,11 @@ Arbiter
 ~~~~~~~
 
 The arbiter keeps a count of the queued entries of every list (1,029 counts of
-9 bits). The counts are flops, because three appends and one pick update them in
-every cycle, and one count can rise by two (lane W and a merge lane). A count rises at the edge of an append and falls at the edge after
-the pick (``pick_q``), and a2 subtracts the picks not yet counted, so it is
-exact for the picks without any window. A list can therefore be picked in
+9 bits). The counts are flops, because three appends and one pick update them
+in every cycle, and one count can rise by two (lane W and a merge lane). A
+count rises at the edge of an append and falls at the edge after the pick
+(``pick_q``), and a2 subtracts the picks not yet counted, so it is exact for
+the picks without any window. A list can therefore be picked in
 consecutive cycles for as long as its count stays above zero, and grant stage
 g0 takes the second entry of a list popped one cycle before (see `Grant path`_).
 The initializer, which issues all its lines through one Write list of the
@@ -391,7 +389,8 @@ a0     Counts, slot state, cap and credit   One candidate per group of eight
        room as registered                   slots of a source (40)
 a1     Group candidates                     One candidate per source (5)
 a1     Answers of this cycle, list counts,  Read and write answer registers of
-       cap counts as registered             two entries per port source (16)
+       appends of the last cycle, cap       two entries per port source (16
+       counts and slot state as registered  entries)
 a2     Source candidates, answer            ``pick_q``
        registers, the picks of the last
        three cycles, the answers of this
@@ -485,8 +484,8 @@ entry to offer it takes the one that the class turn of the slot gives, as a0
 would.
 
 An entry holds the list and the number of its entries that may be picked, which
-is the count of the list less its appends in the previous cycle and less a pick
-of the list in ``pick_q``, saturated at 7. Without the appends of the previous
+is the count of the list saturated at 7, less its appends in the previous cycle
+and less a pick of the list in ``pick_q``. Without the appends of the previous
 cycle, no entry is picked sooner after its append than through a0, a1 and a2.
 An entry is offered in the two cycles after its load, which covers the time
 until a0 and a1 offer the slot as normal from the registered room. At the end of
@@ -494,8 +493,9 @@ its first cycle its count falls by a pick of its list in ``pick_q``, and at the
 end of its second cycle it is cleared. A load takes the entry that is not in its
 first cycle. A register loads at most once per cycle, so no entry is replaced
 while it can still be offered, and answers in consecutive cycles each keep
-their place. When two answers of one class return places to one source in the
-same cycle, the second is not loaded, and its slot is offered through a0.
+their place. When two read answers, or two write answers, return places to one
+source in the same cycle, only the first is loaded, and the slot of the other
+is offered through a0.
 
 a2 checks an entry from registers alone. Its count must be above a pick of the
 same list in ``pick_q``, and its slot must be usable and without hold as they
@@ -527,12 +527,11 @@ place of any other capped slot of a port source is picked from an answer entry
 in T+2 at the earliest and granted in T+5. Places returned to one source in
 consecutive cycles are picked in T+2 and T+3 when the source is picked at each
 chance, and so are a read and a write answer of the same cycle. A place that is
-not picked within the two cycles of its entry, and the second of two answers of
-one class in the same cycle, come back through a0 and a1, which pick them in T+4
-at the earliest and grant them in T+7. An answered candidate is not picked in
-T+1, because the slot of an answer arrives 500 ps into the cycle, and its list
-count, slot state and cap would have to be selected from it ahead of the
-five-way choice.
+not picked within the two cycles of its entry, and an answer that was not
+loaded, come back through a0 and a1, which pick them in T+4 at the earliest and
+grant them in T+7. An answered candidate is not picked in T+1, because the slot
+of an answer arrives 500 ps into the cycle, and its list count, slot state and
+cap would have to be selected from it ahead of the five-way choice.
 
 The slot and group pointers of a0 and a1 advance at every choice they offer,
 not only at picks, so a source whose candidate is not picked offers another
@@ -637,13 +636,13 @@ given above, the credits of the class above a pick in ``pick_q`` that takes the
 same credit, a meter of at least one token and ``keystore_arb_tweak_block`` low,
 and a late candidate is checked in the same way. An answered candidate is
 checked from its own registers as given above. A refusal candidate must still
-meet the condition that made it one in a0: its slot not usable, or for a
-write-back the stale bit set. A candidate of a refusal list needs only its
+meet the condition that made it one in a0, which is an unusable slot or, for a
+write-back, a set stale bit. A candidate of a refusal list needs only its
 count. A candidate that fails is not picked in this cycle, and its source offers
 another candidate in the next. A normal candidate whose slot has become unusable
 or whose write-back has become stale is therefore never picked as normal.
 
-The credit counters and the cap counts rise at the edge after the pick, when
+The credits are taken and the cap counts rise at the edge after the pick, when
 ``pick_q`` is valid, and the list counts fall at the same edge. A refusal still
 needs a queued entry, so it waits for its hazard and ID predecessors like any
 operation. A normal pick needs all of these:
@@ -664,8 +663,8 @@ or late candidates, and a slot without entries is refilled as idle. A capped
 slot of partial writes therefore gains its quantum at the slot level, where its
 requester keeps its deficit. Slot deficits only share the grants of their own
 source, so that balance moves grants between the slots of one source and never
-takes any from another source. An unusable slot is refilled with the quantum of the
-weight in its slot table entry. A pick whose slot was the only refusal or
+takes any from another source. An unusable slot is refilled with the quantum of
+the weight in its slot table entry. A pick whose slot was the only refusal or
 normal candidate of its source is charged only down to zero, like a requester
 alone in a2. The slot deficits reach a0 in the cycle after ``pick_q``, so the
 slot choice can lag the charge by up to three picks, and several picks in a row
@@ -681,8 +680,8 @@ and slot deficit and are asserted in ``smie_arb_chk`` and
   weight in force.
 - A pick made alone leaves the deficit at or above the lower of zero and its
   value before the pick.
-- In a2, a pick of a positive requester, or at a refill of one that the refill
-  makes positive, leaves a deficit of at least -1.
+- In a2, a pick of a positive requester, or a pick at a refill of a requester
+  that the refill makes positive, leaves a deficit of at least -1.
 
 ``smie_arb_chk`` also asserts that an eligible requester counts as a candidate
 and a capped one does not, that a refill treats a capped requester by the cost
@@ -694,14 +693,15 @@ the refill back, or from a refill pick when no eligible requester becomes
 positive. The slot choice has no bound of the last kind, because it sees the
 slot deficits up to three picks late.
 
-The meter gains one token per cycle up to a cap of 2. Any head is eligible
-while the meter holds at least one token, and the full cost is subtracted at the
-pick, so the count can reach -1. A partial write therefore competes on equal
-terms with single-cost operations and is not starved by them, and the
-operations granted in any interval need no more MAC input cycles than the
-interval has plus the cap and the raw reads granted in it. They reach the input at different delays after their
-grants (see `MAC pipeline`_), so the lines offered to the input in a given
-interval can still exceed it for a while.
+The meter gains one token per cycle, up to a cap of 2 that applies before the
+cost of the pick in ``pick_q`` is subtracted. Any head is eligible while the
+meter holds at least one token, and its full cost is subtracted at the pick, so
+a partial write can be picked with one token. A partial write therefore
+competes on equal terms with single-cost operations and is not starved by them,
+and the operations granted in any interval need no more MAC input cycles than
+the interval has plus the cap and the raw reads granted in it. They reach the
+input at different delays after their grants (see `MAC pipeline`_), so the
+lines offered to the input in a given interval can still exceed it for a while.
 
 A pick of cost 2 leaves the meter without a token in the next cycle, in which a
 new answer entry is first offered. In a cycle in which an answer can load an
@@ -714,6 +714,26 @@ can hold a partial write back for nothing. The reserve is skipped in the cycle
 after one, so that answers in every cycle cannot hold partial writes off. An
 entry loaded in such a cycle can find the meter empty and is then picked in its
 second cycle.
+
+The arbiter's registers take the values below at reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Registers
+     - Value after reset
+   * - List counts, candidate registers of a0, a1 and a2, pick history, answer
+       entries with the appends of the previous cycle, deficits, cap counts, cap
+       and credit room of a0, reserve flag
+     - Zero
+   * - Slot, candidate and requester pointers, class turns of the slots
+     - Lowest index first
+   * - Credit counters
+     - Sizes of their queues (64 for the write queue, 32 for the AR and
+       write-tag queues)
+   * - MAC-slot meter
+     - Its cap of 2
 
 The estimates below count two-input gate levels from register to register, and
 for a2 and the answer registers also from the answer inputs, which reach a unit
@@ -785,7 +805,8 @@ Grant path
 Stage       Register                           Work
 ==========  =================================  =================================
 a0          ``group_cand_a1_q`` (arbiter)      Slot leaves and group choice
-a1          ``source_cand_a2_q``               Group choice of each source
+a1          ``source_cand_a2_q``,              Group choice of each source,
+            ``answer_entry_a2_q``              answer register loads
 a2          ``pick_q`` (``arb_optable_pick``)  Five-way deficit round robin,
                                                exact checks
 g0          ``grant_op_g1_q`` (op table)       Head of the picked list, or the
@@ -860,12 +881,12 @@ Read latency
 ~~~~~~~~~~~~
 
 The added latency of a read is counted to the first cycle in which its response
-is valid on the upstream R channel, from the later of two cycles: the first
-cycle in which the memory offers the line (``m_axi_rvalid`` high with its ID),
-and the cycle after the upstream R handshake of the previous read of its port
-and ID (for a burst, of its last beat). Responses of one port and ID leave in AR
-order, and the second cycle leaves that wait out. The registers on the path are
-listed below.
+is valid on the upstream R channel. It starts at the later of the first cycle
+in which the memory offers the line (``m_axi_rvalid`` high with its ID) and the
+cycle after the upstream R handshake of the previous read of its port and ID
+(for a burst, of its last beat). Responses of one port and ID leave in AR
+order, and the second of these cycles leaves that wait out. The registers on
+the path are listed below.
 
 =====  ========================================  ==========================
 Count  Register                                  Unit
@@ -892,11 +913,12 @@ with the first mark, and it is not held by the other ports, by lines that waited
 for their predecessors or by refusals (see `Read verifier`_). Lines that waited
 for a predecessor are read from the response buffer bank of their port pair,
 which serves one of its two ports per cycle, and their count starts only at the
-release of that predecessor. The budget at 90% load is 40 cycles. The latency
-runs measure it, because the bound of the read verifier on a line that waited
-for its predecessor is higher. Both budgets apply while the master of the port keeps RREADY high and no
-burst answer of the port is active, because no other response of the port may
-come between the beats of a burst.
+release of that predecessor. The budget at 90% load is 40 cycles. It rests on
+the latency runs and does not follow from the bound of the read verifier on a
+line that waited for its predecessor, which is far higher. Both budgets apply
+while the master of the port keeps RREADY high and no burst answer of the port
+is active, because no other response of the port may come between the beats of
+a burst.
 
 Write path
 ~~~~~~~~~~
@@ -972,7 +994,7 @@ Rank  Candidate
 ====  ===================================================================
 
 The mark decides only whether the port reads the buffer ahead of its fresh
-line. The verified entry read is the same at ranks 1 and 3: one turn per port
+line. The verified entry read is the same at ranks 1 and 3. One turn per port
 takes the first eligible verified entry, with or without the mark, at or after
 the tracker that follows the last verified entry read at the port. Refused
 entries take a turn of their own in the same way.
@@ -1013,13 +1035,13 @@ least in every other cycle. A line of the port that is first in ID order and
 arrives in one of its grant cycles is written with the mark, although the port
 has room. The number of marked entries therefore falls only at grants that read
 a marked entry while no such line of the port arrives, and it can stay up for
-as long as such lines keep arriving in grant cycles. Each marked entry is picked at most
-63 cycles after it becomes eligible, because at most 31 other verified entries
-of its port go ahead of it in turn and the other port of the bank is granted at
-most once before each grant to its port. After a stretch without room, a line
-that is first in ID order is therefore picked at most 63 cycles after room
-returns, and a line that arrives later at most 64 cycles after it leaves the
-MAC.
+as long as such lines keep arriving in grant cycles. Each marked entry is
+picked at most 63 cycles after it becomes eligible, because at most 31 other
+verified entries of its port go ahead of it in turn and the other port of the
+bank is granted at most once before each grant to its port. After a stretch
+without room, a line that is first in ID order is therefore picked at most 63
+cycles after room returns, and a line that arrives later at most 64 cycles
+after it leaves the MAC.
 
 A verified line that waited for a same-ID predecessor is counted from the
 release of that predecessor. It is eligible two cycles after the pick of its
@@ -1036,13 +1058,6 @@ fresh, in any 46 cycles. A wait of W cycles is therefore at most
 31 x ceil(W / 46) + 32, so the entry is picked at most 187 cycles after it
 becomes eligible and is valid on the R channel at most 189 cycles after its
 predecessor.
-
-The bound is far above the budget of 40 cycles, so the budget at 90% load rests
-on the latency runs and does not follow from the bound. In the unit test
-``read_pair_latency`` every port has 14 read pairs on one ID each, the memory
-returns the second line of every pair first, and the first lines reach the MAC
-output at 0.9 lines per cycle, those of port 0 first. The last second line of
-port 0 is counted 17 cycles.
 
 Turns, and not the lowest tracker first, are needed for these bounds because a
 port is not granted its bank in every cycle. A lower tracker that leaves through
@@ -1064,9 +1079,9 @@ cycles, so while its port has room a refusal is picked at most 124 cycles after
 it becomes eligible.
 
 Reset clears the ready flags, first marks and entry flags, the release
-registers, the two turns of each port, the grant state of each bank and the
-fault output. The buffer banks and the bypass data register are not reset,
-because they are read only for a ready entry or a valid release.
+registers, the two turns of each port and the fault output, and it sets
+``rbuf_last_odd_q`` of each bank. The buffer banks and the bypass data register
+are not reset, because they are read only for a ready entry or a valid release.
 
 Downstream port
 ~~~~~~~~~~~~~~~
@@ -1565,11 +1580,11 @@ credits at 0.475 writes per cycle with a 120-cycle memory.
 RAMs
 ----
 
-Arrays of 4,096 bits or fewer are flops, and so are the op table and arbiter arrays that
-are compared in every cycle or written more than once per cycle (see `Ready lists`_).
-Other larger arrays sit behind
-``smie_ram_1p`` and ``smie_ram_1r1w``, which map to the ASAP7 macros below in
-layout and carry behavioural models for simulation.
+Arrays of 4,096 bits or fewer are flops, and so are the op table and arbiter
+arrays that are compared in every cycle or written more than once per cycle
+(see `Ready lists`_). Other larger arrays sit behind ``smie_ram_1p`` and
+``smie_ram_1r1w``, which map to the ASAP7 macros below in layout and carry
+behavioural models for simulation.
 
 .. list-table::
    :header-rows: 1

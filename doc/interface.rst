@@ -437,28 +437,31 @@ have work, each receives MAC slots in proportion to its weight, within one
 quantum per round. Grants are metered so that the MAC pipeline is offered at
 most one line per cycle on average. Any operation may be granted while one MAC
 slot is free, and its full cost is charged at the grant, so a partial write is
-not starved by single-slot operations. Requests of one port, slot and class
-(read, full write or partial write) can be granted in consecutive cycles, also
-when they carry the same ID, so a single port, slot or ID stream is held back
-only by its trackers (32 reads and 16 writes per port, each held for its round
-trip). Reads
-alone, or full writes alone, from the four ports are granted one line per
-cycle when the memory answers within 8 cycles. At longer memory latencies the
-read trackers and the 64 outstanding downstream writes bound these rates. A
-request whose same-ID predecessor is of another slot or class, and which is
-merged before that predecessor's grant, is granted no earlier than eight cycles
-after that grant. A refusal is charged one MAC slot to its port in the
-deficit round robin, although it uses none, and within the port to its slot (or
-to the port's refusal list, for a request merged while its slot was being
-released). A port's refusals and its other requests take turns for the port's
-grants by slot. The caps ``max_rd`` and
-``max_wr`` limit the operations of one slot that are granted and not yet
-answered upstream. A read counts from its grant to its R handshake, and a write
-from its grant to its B handshake. Maintenance operations are not capped. A new
-weight or cap applies to grants made after its command completes, and a cap is
-compared with the outstanding count at every grant. A cap lowered below the
-number of outstanding operations holds new grants of the slot until enough are
-answered.
+not starved by single-slot operations.
+
+Requests of one port, slot and class (read, full write or partial write) can be
+granted in consecutive cycles, also when they carry the same ID, so a single
+port, slot or ID stream is held back only by its trackers (32 reads and 16
+writes per port, each held for its round trip). Reads alone, or full writes
+alone, from the four ports are granted one line per cycle when the memory
+answers within 8 cycles. At longer memory latencies the read trackers and the
+64 outstanding downstream writes bound these rates. A request whose same-ID
+predecessor is of another slot or class, and which is merged before that
+predecessor's grant, is granted no earlier than eight cycles after that grant.
+
+A refusal is charged one MAC slot to its port in the deficit round robin,
+although it uses none, and within the port to its slot (or to the port's
+refusal list, for a request merged while its slot was being released). A
+port's refusals and its other requests take turns for the port's grants by
+slot.
+
+The caps ``max_rd`` and ``max_wr`` limit the operations of one slot that are
+granted and not yet answered upstream. A read counts from its grant to its R
+handshake, and a write from its grant to its B handshake. Maintenance
+operations are not capped. A new weight or cap applies to grants made after its
+command completes, and a cap is compared with the outstanding count at every
+grant. A cap lowered below the number of outstanding operations holds new
+grants of the slot until enough are answered.
 
 The weighted share of a port is computed over a window of 10,000 cycles. The
 MAC pipeline offers one MAC slot per cycle, and in each cycle that slot is
@@ -490,23 +493,23 @@ earliest grant of a request is the latest of these cycles:
      - 12 cycles later
 
 A same-line predecessor is finished by its downstream response, the R of a
-read and the B of a full or partial write. The share of port p
-is the sum, over the cycles of the window in which p is backlogged, of
+read and the B of a full or partial write. The share of port p is the sum,
+over the cycles of the window in which p is backlogged, of
 w_p / (sum of w_s over the sources s that have work), in MAC slots. A request
 counts as backlogged and as having work up to the cycle before its grant. The
-port receives the MAC use of its normal grants in the window and one MAC slot for
-each refusal. A grant is not visible at the ports. With nothing else waiting, a
+port receives the MAC use of its normal grants in the window and one MAC slot
+for each refusal. A grant is not visible at the ports. With nothing else waiting, a
 read or partial write appears on the downstream AR channel 12 cycles after its
 grant, a full write on the AW channel 39 cycles after it, and the response to a
-refusal 3 cycles after it. Under load these delays only grow. Every port except
-the one flooding the engine must receive at least 90% of its share in every
-window of 10,000 cycles. With port weights
-{1, 1, 2, 1}, the maintenance weight at its reset value of 1 and all five
-sources backlogged throughout, port 2 is owed 2/6 of a MAC slot per cycle,
-3,333 in the window, and must receive at least 3,000. With the maintenance
-source idle it is owed 0.40 per cycle, 4,000 in the window, and must receive at
-least 3,600. A port whose
-trackers cannot hold enough requests to stay backlogged is owed only the
+refusal 3 cycles after it. Under load these delays only grow.
+
+Every port except the one flooding the engine must receive at least 90% of its
+share in every window of 10,000 cycles. With port weights {1, 1, 2, 1}, the
+maintenance weight at its reset value of 1 and all five sources backlogged
+throughout, port 2 is owed 2/6 of a MAC slot per cycle, 3,333 in the window,
+and must receive at least 3,000. With the maintenance source idle it is owed
+0.40 per cycle, 4,000 in the window, and must receive at least 3,600. A port
+whose trackers cannot hold enough requests to stay backlogged is owed only the
 cycles in which it is backlogged, so the fairness test offers each measured
 port traffic that its trackers can carry at its share.
 

@@ -56,7 +56,7 @@ one clock, targeted at 400 MHz on ASAP7.
   operations of one source, slot and class can be granted in consecutive
   cycles. A registered three-stage deficit round robin tree over ports and
   slots applies per-slot caps, credits and a MAC-slot meter. A port's refusals
-  take turns with its normal work, and a slot at its cap is picked in the
+  take turns with its normal work, and a slot at its cap can be picked in the
   cycle its room returns or in the next.
 - Full writes tagged and written, partial writes verified, merged and re-tagged,
   reads held until their tag compares and then released clean or with SLVERR
@@ -217,6 +217,11 @@ differs from the tree.
 Cells and area are each unit's own synthesis report, and the slack and paths
 come from the stitched design. The op table maps with ABC's area script
 (`syn/config.mk`), and every other unit with the flow's speed script.
+The rows of `u_arb` and `u_rverify` are those of commit f3eb5ff, which has
+neither the arbiter's answer registers nor the read verifier's two buffer
+banks. The read verifier of this tree maps its two banks to 16
+`fakeregfile_64x64`, so the design holds 60 RAM macros. Neither unit has been
+synthesized in the full design on the RTL of this tree.
 
 ### Gate level
 
@@ -389,7 +394,7 @@ the run that lays it out.
 | `smie_search` | none whole (108,956 cells without S-boxes). Its compare stage, about 100 flops and a popcount, is in no run | no |
 | `smie_top`, `smie_rst_sync` | none. The glue is five cells and the unit instances, and laying it out would need abstracts of the units | no |
 
-The four packages hold no logic of their own.
+The five packages hold no logic of their own.
 
 Arrays over 4,096 bits map to the platform's fakeram and fakeregfile macros,
 except the op table's line CAM (256 x 34), compared in every cycle, and the
@@ -446,15 +451,14 @@ pass fails the run until it is removed from the list. No test is listed.
   balance (row 37). A capped port of partial writes that is picked at its
   first chance after each return can leave the other ports as little as about
   0.79 of their share under the specification's definition (rows 85 and 107).
-  The second of two answers of one class that return places to one port in the
-  same cycle is granted through a0, three cycles after its earliest grant
-  (row 102). Slot weights within a port are far from exact
+  The second of two read answers, or of two write answers, that return places
+  to one port in the same cycle is granted through a0, three cycles after its
+  earliest grant (row 102). Slot weights within a port are far from exact
   while another port takes every other pick (slots weighted 1 and 3 received
-  897 and 1,103 picks in the op table unit test `refuse_share`, the same as
-  before the change), because the slot deficits reach a0 a pick late. A
-  released slot takes its turns among the other slots of its port, so its
-  release can take tens of thousands of cycles beside a busy slot of weight
-  255 of the same port (row 52). No top-level test reaches rows 34, 37 or 52,
+  897 and 1,103 picks in the op table unit test `refuse_share`), because the
+  slot deficits reach a0 a pick late. A released slot takes its turns among
+  the other slots of its port, so its release can take tens of thousands of
+  cycles beside a busy slot of weight 255 of the same port (row 52). No top-level test reaches rows 34, 37 or 52,
   or the partial writes of weight 2 of row 85.
 - Returned lines and write tags offered together take the MAC input in turn
   (`doc/design.rst`, MAC pipeline). The review of the turn rule on the design
