@@ -360,6 +360,16 @@ fails when the figure misses it.
      - At most 40 cycles, the reads of every round accepted at least at 0.88
        lines per cycle, every second read counted from the R handshake of its
        first
+   * - ``top_release_backpressure``
+     - The latency per port in the measured phases of three rounds, on all
+       four ports and then on one port of each bank beside a stressed port,
+       and the cycles each port takes to drain after a stall of every port
+     - At most 40 cycles, every measured port accepting its placed load less
+       0.005 lines per cycle, every port drained within its bound
+   * - ``top_release_bursts``
+     - The same with more and longer read bursts and with RREADY stretches on
+       ports 1 and 3 alone
+     - As for ``top_release_backpressure``
    * - ``top_fairness``
      - Lowest ratio of received to owed MAC slots of ports 1 to 3 over every
        window of 10,000 cycles while port 0 floods
@@ -524,6 +534,57 @@ operations of its slot however long they take. The test therefore checks
 completion within a watchdog of 5,000 cycles from the CMD write and prints the
 cycles taken. With seed 316 (``make test``) the reads of slot 9 miss the 40
 cycles, and the test is listed in ``dv/known_issues.txt``.
+
+Release under backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_release_backpressure`` binds slots 9, 18, 27 and 36 to domains 0 to 3 as
+in ``top_latency_reorder``, slot 45 to domain 4 and slot 50 to domain 5, all
+with weight 1 and caps of 255, and leaves slot 60 unbound. The memory model
+answers reads after 10 to 40 cycles, due lines in a random order. Every request
+is a read of a line not read before, with an ID drawn from 16 and, for a
+quarter of the requests, from IDs 0 and 1 alone, so that same-ID chains form on
+every ID. Of the single reads 5% name slot 60, 8% slot 50, 20% slot 45 and the
+rest the slot of the port, and 3% of the lines read have one tag bit or two data
+bits flipped.
+
+A round starts with a stress phase of 4,000 cycles in which each port places a
+request in every cycle with probability 0.225, and 5% of the requests are read
+bursts of 2 to 8 beats. Random subsets of the ports hold RREADY low, or high in
+20% of the cycles, for 20 to 400 cycles, between stretches of 20 to 300 cycles
+in which every port keeps RREADY high. Halfway through the phase the host page
+releases slot 50, so that its reads are served, refused while it closes or
+refused while it is free. At the end every port holds RREADY low until its 32
+read trackers are taken or nothing waits at its AR channel, and for 300 cycles
+more, and then all ports take responses again. Each port must answer all its
+reads within a bound of 189 cycles for each read open or waiting at its AR
+channel, which is the bound of a verified line behind its same-ID predecessor
+given in ``doc/design.rst``, plus one cycle for each burst beat still to come,
+the memory latency and 200 cycles. Slot 50 is then bound again with new keys.
+
+Two measured phases of 3,000 cycles follow, in which refusals, reads of slot 50
+and damaged lines are mixed in as before. In the first every port places a
+request with probability 0.225 in every cycle, without bursts and with RREADY
+high. In the second one port of each bank (ports 0 and 3, or ports 1 and 2 in
+alternate rounds) does the same, while the other places requests with
+probability 0.15, with bursts and with the RREADY stretches of the stress phase.
+Every read of a measured port must be released within 40 cycles, counted as in
+``top_latency_reorder``, and each measured port must accept its reads at the
+placed rate less 0.005 per cycle. The worst figure is printed per port for every
+phase, also for the reads counted from the release of their predecessor.
+
+A port monitor checks that an offered R stays unchanged until its handshake, and
+that every beat of a read burst carries SLVERR, zero data and RUSER 0 with no
+other response of its port between the beats. Every burst, every read of slot 60
+and every refused read of slot 50 must be answered with zero data and poison 0,
+and none of their lines may reach the memory. The scoreboard checks every answer
+against the reference model and pairs the responses of one ID with its reads in
+AR order, and the fault records of all domains are compared at the end.
+
+``top_release_bursts`` runs the same rounds with 12% read bursts of 2 to 16
+beats and one burst of 64 to 256 beats per port at a random cycle in every 700,
+with 3% reads of slot 60 and 4% of slot 50, and with RREADY stretches of at
+most 150 cycles on ports 1 and 3 alone.
 
 Fairness
 ~~~~~~~~

@@ -20,6 +20,7 @@ DV_TESTS := model_vectors:1 \
   top_throughput:51 top_latency:52 top_keyload_rready_stall:53 top_fairness:54 \
   top_latency_mixed:57 top_latency_reorder:58 top_refusal_flood_release:316 \
   top_latency_held:59 top_latency_held_burst:60 top_latency_held_pairs:318 \
+  top_release_backpressure:320 top_release_bursts:321 \
   top_throughput_pool:55 top_hot_line:56 top_fairness_debt:197 \
   top_model_m1:71 top_model_m2:72 top_model_m3:73 top_model_m4:74 top_model_p1:75 \
   top_model_p2:76 top_model_p3:77 top_model_p4:78 top_model_p5:79 top_model_p6:80 \

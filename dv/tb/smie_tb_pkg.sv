@@ -44,6 +44,7 @@ package smie_tb_pkg;
   `include "smie_tb_tests_arbiter.svh"
   `include "smie_tb_tests_wchan.svh"
   `include "smie_tb_tests_arrival.svh"
+  `include "smie_tb_tests_release.svh"
   `include "smie_tb_test_list.svh"
 endpackage
 /* verilator lint_on DECLFILENAME */

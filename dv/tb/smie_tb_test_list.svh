@@ -138,6 +138,21 @@ class smie_tests;
         smie_latency_pairs_test t = new(name);
         return t;
       end
+      "top_release_backpressure": begin
+        smie_release_test t = new(name);
+        return t;
+      end
+      "top_release_bursts": begin
+        smie_release_test t = new(name);
+        t.burst_permille    = 120;
+        t.burst_beats_max   = 16;
+        t.long_burst_period = 700;
+        t.refusal_permille  = 30;
+        t.closing_permille  = 40;
+        t.stall_ports       = 4'b1010;
+        t.stall_max         = 150;
+        return t;
+      end
       "top_keyload_rready_stall": begin
         smie_keyload_rready_stall_test t = new(name);
         return t;
