@@ -532,8 +532,8 @@ no later than the cycle of the ``CMD_STATUS`` read that sees BUSY clear. The
 specification gives no cycle bound for a release, which waits for the
 operations of its slot however long they take. The test therefore checks
 completion within a watchdog of 5,000 cycles from the CMD write and prints the
-cycles taken. With seed 316 (``make test``) the reads of slot 9 miss the 40
-cycles, and the test is listed in ``dv/known_issues.txt``.
+cycles taken. With seed 316 (``make test``) the worst read is released 28
+cycles after its line, and the release completes in 180 cycles.
 
 Release under backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
