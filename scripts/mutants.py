@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Planted-fault runner for the RTL.
 
-draw: picks RTL lines with shuf and a fault for each from a fixed operator
-list, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
+draw: picks RTL lines with shuf, half of them control lines, and a fault for
+each from a fixed operator list, and appends the rows to
+dv/mutants/mutants.tsv. --since limits the draw to lines changed since a
+revision. Rows already in the
 table are kept, so later draws only add rows.
 
 run: builds the models of an unchanged copy of the tree, where every named test
@@ -95,7 +97,20 @@ def unit_of(path):
     return None
 
 
-def candidates(units):
+def changed_lines(path, since):
+    """Line numbers of path that differ from revision since, or None for every line."""
+    if not since:
+        return None
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True, text=True,
+                         check=True).stdout
+    lines = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        count = 1 if count == "" else int(count)
+        lines.update(range(int(start), int(start) + count))
+    return lines
+
+
+def candidates(units, since=""):
     rows = []
     for name in sorted(os.listdir("rtl")):
         path = os.path.join("rtl", name)
@@ -103,8 +118,11 @@ def candidates(units):
             continue
         if units and not any(name.startswith(unit) for unit in units):
             continue
+        changed = changed_lines(path, since)
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
+                if changed is not None and number not in changed:
+                    continue
                 if SKIP.match(text) or "assert" in text:
                     continue
                 code = text.split("//")[0]
@@ -154,11 +172,21 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     units = [unit for unit in args.units.split(",") if unit]
-    pool = [c for c in candidates(units) if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(units, args.since) if (c[0], str(c[1])) not in taken]
+    keys = {kind: ["%s:%d" % (path, number) for path, number, k in pool if k == kind]
+            for kind in ("control", "data")}
+
+    # The extra row of an odd count is a control row, and a class with too few lines leaves the
+    # rest of its share to the other.
+    counts = {"control": args.count - args.count // 2, "data": args.count // 2}
+    for kind, other in (("control", "data"), ("data", "control")):
+        short = max(0, counts[kind] - len(keys[kind]))
+        counts[kind] -= short
+        counts[other] += short
     picked = []
     for kind in ("control", "data"):
-        keys = ["%s:%d" % (path, number) for path, number, k in pool if k == kind]
-        picked += [(key, kind) for key in shuf(keys, args.count // 2, args.seed + kind)]
+        if counts[kind] and keys[kind]:
+            picked += [(key, kind) for key in shuf(keys[kind], counts[kind], args.seed + kind)]
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
     for key, kind in picked:
         path, number = key.rsplit(":", 1)
@@ -463,6 +491,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="stade-mie")
     draw_parser.add_argument("--units", default="", help="comma-separated file prefixes to draw from")
+    draw_parser.add_argument("--since", default="", help="draw only lines changed since this revision")
     for name in ("run", "discover"):
         run_parser = sub.add_parser(name)
         run_parser.add_argument("--build", default="build/mutants")
