@@ -2296,6 +2296,17 @@ table only when its copy does not build or its line is gone.
 Row M37 left the table when the raw read request line of the correction
 search that it named was rewritten for job epochs.
 
+``scripts/mutants.py draw --count <n>`` draws the lines of new rows with
+``shuf``, from a random stream seeded by ``--seed``, and appends them with no
+test and ``ci`` set to ``no``. Half of the rows are control lines (a condition,
+a handshake, or a state, count, pointer or credit name) and half data lines.
+The extra row of an odd count is a control row, and a class with too few
+candidate lines passes the rest of its share to the other. ``--units`` limits
+the draw to the files whose names begin with the given prefixes, and
+``--since <revision>`` to the lines that changed since that revision. A line
+already in the table is not drawn again. The table is committed with the new
+rows before they are run.
+
 ``make mutants`` (``scripts/mutants.py run``) first builds the models of an
 unchanged copy of the tree and runs every named test on them. It then copies
 the tree once per row, puts the new text in place of the old in the copy and

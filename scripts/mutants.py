@@ -4,8 +4,7 @@
 draw: picks RTL lines with shuf, half of them control lines, and a fault for
 each from a fixed operator list, and appends the rows to
 dv/mutants/mutants.tsv. --since limits the draw to lines changed since a
-revision. Rows already in the
-table are kept, so later draws only add rows.
+revision. Rows already in the table are kept, so later draws only add rows.
 
 run: builds the models of an unchanged copy of the tree, where every named test
 must pass, then applies every row whose unit is enabled to a copy of its own,

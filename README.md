@@ -422,7 +422,10 @@ the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
 `make mutants` kills 60 of the 63 planted faults of the table with the one test
-each row names, M26 is proved equivalent and M29 and M58 are waived.
+each row names, M26 is proved equivalent and M29 and M58 are waived. Rows M80
+to M86 were drawn after that commit and run alone
+(`scripts/mutants.py run --rows M80,M81,M82,M83,M84,M85,M86`). Six are killed
+and M82 is proved equivalent.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -553,23 +556,25 @@ pass fails the run until it is removed from the list. No test is listed.
 - A read's key use ends at its upstream R handshake, as the specification
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
-- Of the 63 planted faults in `dv/mutants/mutants.tsv`, one (M26) is proved
-  equivalent with eqy (`dv/mutants/eqy/run.sh M26`, rerun after the ingress
-  tracker change) and two are waived with their reasons (M29 and M58, loops
-  that run one pass past the array ends of the arbiter's last stage). Ten rows
-  left the table because the op table rework removed their lines, one (an
-  initializer generate loop run one page too far) because slang refuses to
-  elaborate it, and one (M37) because the job epochs rewrote its line. Later
-  draws added rows for the new op table, arbiter, search, initializer,
-  scrubber and maintenance source. Rows M55, M56 and M61 left the table
+- Of the 70 planted faults in `dv/mutants/mutants.tsv`, two are proved
+  equivalent with eqy. These are M26 (`dv/mutants/eqy/run.sh M26`, rerun after
+  the ingress tracker change) and M82, a loop of the arbiter's answer registers
+  that runs one pass past their end. Two are waived with their reasons (M29
+  and M58, loops that run one pass past the array ends of the arbiter's last
+  stage). Ten rows left the table because the op table rework removed their
+  lines, one (an initializer generate loop run one page too far) because slang
+  refuses to elaborate it, and one (M37) because the job epochs rewrote its
+  line. Later draws added rows for the new op table, arbiter, search,
+  initializer, scrubber and maintenance source. Rows M55, M56 and M61 left the table
   because the two merge lanes and the shared refusal turns removed their
   lines. Rows M63 to M72 were chosen, not drawn, on the second merge lane, the
   refusal lists and append lanes, the W register and the clear of
   `FAULT_STATUS`. Rows M73 to M79 were chosen on the MAC input rule (the turn
   register and its reset, the choice between a returned line and a write tag,
-  merge priority and the readies of the R slice and the write-tag queue). No
-  row has been drawn yet from the cap check and capped refill of the arbiter or
-  from the per-port release of the read verifier.
+  merge priority and the readies of the R slice and the write-tag queue). Rows
+  M80 to M86 were drawn on the arbiter's answer registers, the read verifier's
+  port pick and the lines of the arbiter and read verifier that changed since
+  the cap check and the per-port release were added (`--since 2165910`).
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
