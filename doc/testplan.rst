@@ -423,6 +423,15 @@ fails when the figure misses it.
        14,000 cycles while port 1 (weight 4) reads through eight slots at a
        read cap of 1
      - At least 0.90
+   * - ``top_cap_random``
+     - Lowest ratio of received to owed MAC slots of every port over every
+       window of 10,000 cycles in each of three phases of random traffic through
+       slots with caps of 1 to 3, with random port weights
+     - At least 0.90
+   * - ``top_cap_random_change``
+     - As ``top_cap_random``, with the caps of a random slot set again by
+       command every 150 to 450 cycles
+     - At least 0.90
    * - ``top_write_share``
      - Lowest ratio of received to owed MAC slots of port 2 (weight 2, full
        writes alone) over every window of 10,000 cycles while the other ports
@@ -609,7 +618,9 @@ one window.
    * - Outstanding under the cap
      - A read from the cycle after its grant to its R handshake, a full or
        partial write to its B handshake. Room returned by a handshake in cycle
-       T holds from T + 1, and the earliest grant after it is T + 4
+       T holds from T + 1, and the earliest grant after it is T + 4. A cap set
+       by ``slot_bind`` holds after the read that sees BUSY clear, and the
+       larger of the old and new cap from the CMD write up to that read
    * - Same-line predecessor
      - The latest request of the same line that arrived earlier, in the
        arrival order of the specification. It ends at the downstream R of a
@@ -628,11 +639,13 @@ one window.
        full write, two for a partial write) and one MAC slot for each refusal
 
 ``top_fairness``, ``top_fairness_debt``, ``top_write_share``,
-``top_refusal_debt``, ``top_refusal_closing``, ``top_cap_slots`` and
-``top_cap_slots_return`` record the grant monitor and decide on grants from the
-picks. All but the first two also print the figures with grants placed from the
-handshakes. The tests of `Line rate and shares at the ports`_ place the grants
-from the handshakes alone.
+``top_refusal_debt``, ``top_refusal_closing``, ``top_cap_slots``,
+``top_cap_slots_return``, ``top_cap_random`` and ``top_cap_random_change``
+record the grant monitor and decide on grants from the picks.
+``top_write_share``, ``top_refusal_debt``, ``top_refusal_closing``,
+``top_cap_slots`` and ``top_cap_slots_return`` also print the figures with
+grants placed from the handshakes. The tests of `Line rate and shares at the
+ports`_ place the grants from the handshakes alone.
 
 A request granted before its earliest grant fails the test. With grants from
 the picks, the arrival, the room and the same-line events are checked. With
@@ -652,7 +665,9 @@ picks and the granted and unanswered reads and writes of every slot from the
 normal picks and ``ingress_arb_rdone_*`` and ``ingress_arb_bdone_*``. The test
 fails when the monitor sees a pick of a list that it holds empty or an answer
 of a slot with nothing outstanding, and when a normal pick falls on a list with
-no room under its cap or an unusable slot.
+no room under its cap or an unusable slot. In the cycle in which a new cap
+reaches the arbiter a pick may still meet the cap before it, because the
+command completes later.
 
 In ``top_fairness`` the raw read of a correction job can fall on a line that
 port 0 also reads. The test gives the meter the line of every job in job order.
@@ -924,6 +939,57 @@ least.
    * - ``top_cap_slots_return``
      - 1.163 (ports 0, 2 and 3), port 1 1.907
      - the same
+
+Random caps
+~~~~~~~~~~~
+
+``top_cap_random`` binds 36 random slots to random domains with slot weights of
+1 to 4, each with a key. Each port uses eight slots of its own and two that it
+shares with a neighbouring port, because a cap counts the operations of its
+slot from every port. Four slots in five get read and write caps of 1 to 3, and
+the others caps of 8 to 32 reads and 4 to 16 writes. The test runs three phases
+of about 12,000 cycles after 500 cycles of warm-up, and traffic continues
+across the phase boundaries. At the start of each phase the port weights are
+drawn from 1 to 4 and set by command, and each port draws its traffic. It keeps
+1 to 4 reads and 0 to 3 writes waiting at its address channels, each on a fresh
+line of a random slot of the port, with 0 to 60% of the writes partial and a
+random ID out of the first 2 to 16, so that one ID runs through several slots
+and classes. The memory answers reads after a latency of 4 to 16 cycles plus a
+jitter of 4 to 32, and writes 10 to 30 cycles plus a jitter of 10 to 50 after
+their AW, in any order. In the second phase the masters take R and B responses
+in a random 50 to 85% of the cycles, and in the others in every cycle.
+
+Besides the checks of every data path test, the test checks the caps as the
+ports show them. A request whose downstream AR or AW has been seen was
+granted, and it stays outstanding until its upstream R or B handshake, so the
+number of such requests of a slot is a lower bound of its outstanding count
+and must never exceed its cap. After a cap is lowered the bound falls by one
+with each answer of the slot until it reaches the new cap. The meter then
+places the grants from the picks and fails on a grant before its earliest
+grant, and every port must receive at least 0.90 of its share in every window
+of each phase. The test prints the lowest share of every port in each phase,
+the MAC slots received per cycle, and, for each port, the cycles from the
+answer that returned a slot's room to the grant of a request that waited last
+for that room.
+
+``top_cap_random_change`` runs the same test and, every 150 to 450 cycles, sets
+new read and write caps of 1 to 3 on a random slot of small caps by
+``slot_bind`` while traffic runs, each different from the cap before, so that
+caps are raised and lowered, also below the outstanding count. The meter and
+the cap check take the new cap from the read that sees BUSY clear, and the
+larger of the two caps from the CMD write up to that read.
+
+With seed 319 (``make test``) ``top_cap_random`` sends 24,644 requests and
+the ports receive 0.914, 0.614 and 0.662 MAC slots per cycle in the three
+phases. A slot holds exactly its cap at the ports in 270,252 slot cycles. The
+lowest share of any port is 1.182. A request that waited last for room is
+granted 5.3 to 6.8 cycles after the answer on average, depending on the port,
+and 4 cycles after it at the least. With seed 320 ``top_cap_random_change``
+sends 29,620 requests, raises 110 read or write caps and lowers 112, and the
+ports receive 0.751, 0.966 and 0.925 MAC slots per cycle. A slot holds more requests
+than a lowered cap at the ports in 107 slot cycles, one pick meets only the cap
+before a change in the cycle in which the change reaches the arbiter, and the
+lowest share of any port is 1.149.
 
 Correction search
 -----------------

@@ -42,6 +42,7 @@ DV_TESTS := model_vectors:1 \
   top_rate_one_class:302 top_rate_weights:303 top_refusal_flood:304 top_maint_weight:305 \
   top_refusal_share:301 top_cap_return:306 top_refusal_debt:307 top_refusal_closing:308 \
   top_cap_slots:309 top_cap_slots_return:318 top_write_share:315 top_cap_partial_share:317 \
+  top_cap_random:319 top_cap_random_change:320 \
   top_back_to_back:198 top_wready_wvalid:199 top_axi_comb_paths:200 \
   top_order_hot_pool:311 top_order_same_cycle:312
 
@@ -111,7 +112,7 @@ DV_FIRST := top_search_two_domains top_search_w2_time top_search_w2_none top_tim
   top_throughput top_soak top_throughput_pool top_soak_reset top_latency top_fairness \
   top_fairness_debt top_hot_line top_rate_weights top_refusal_flood top_cap_return \
   top_refusal_debt top_refusal_closing top_cap_slots top_cap_slots_return top_write_share \
-  top_cap_partial_share
+  top_cap_partial_share top_cap_random top_cap_random_change
 DV_TESTS_FIRST = $(foreach name,$(DV_FIRST),$(filter $(name):%,$(DV_TESTS)))
 DV_TESTS_REST = $(filter-out $(addsuffix :%,$(DV_FIRST)),$(DV_TESTS))
 

@@ -38,6 +38,8 @@ module smie_tb_grant_mon
   int     entries    [NUM_LISTS];
   int     out_rd     [NUM_SLOTS];
   int     out_wr     [NUM_SLOTS];
+  int     last_max_rd[NUM_SLOTS];
+  int     last_max_wr[NUM_SLOTS];
   longint got_total  [NUM_SRCS];
   longint maint_total;
 
@@ -99,8 +101,23 @@ module smie_tb_grant_mon
     return src_of(list) == int'(SRC_MAINT) ? 0 : 2;
   endfunction
 
+  // A cap set by command can reach the arbiter in the cycle of a pick made under the cap before
+  // it, which the specification allows until the command completes, so the larger cap holds
+  // in the cycle of a change.
+  function automatic bit under_last_cap(int list);
+    int slot = slot_of(list);
+    if (src_of(list) == int'(SRC_MAINT) || class_of(list) == int'(CLASS_WBACK)) return 1'b0;
+    if (keystore_arb_slot_hold[slot] !== 1'b0) return 1'b0;
+    if (class_of(list) == int'(CLASS_READ)) return out_rd[slot] < last_max_rd[slot];
+    return out_wr[slot] < last_max_wr[slot];
+  endfunction
+
   function automatic void check_pick(int list);
-    if (grantable(list) && !refused(list)) return;
+    if (!refused(list) && grantable(list)) return;
+    if (!refused(list) && under_last_cap(list)) begin
+      last_cap_picks++;
+      return;
+    end
     if (unready_picks == 0)
       first_unready = $sformatf(
           "cycle %0d: source %0d slot %0d class %0d, %0d reads and %0d writes out under caps %0d and %0d, usable %0b, hold %0b",
@@ -183,6 +200,10 @@ module smie_tb_grant_mon
     if (recording) record(rst_n === 1'b1);
     if (rst_n !== 1'b1) clear();
     else update();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      last_max_rd[s] = int'(keystore_arb_slot_max_rd[s]);
+      last_max_wr[s] = int'(keystore_arb_slot_max_wr[s]);
+    end
     cycle++;
   end
 endmodule

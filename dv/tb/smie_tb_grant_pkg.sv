@@ -31,6 +31,7 @@ package smie_tb_grant_pkg;
   string      first_fault;
   int         unready_picks;
   string      first_unready;
+  int         last_cap_picks;
 
   function automatic void start();
     for (int s = 0; s < NUM_SRCS; s++) received[s] = '{0};
@@ -44,6 +45,7 @@ package smie_tb_grant_pkg;
     first_fault   = "";
     unready_picks = 0;
     first_unready = "";
+    last_cap_picks = 0;
     recording     = 1'b1;
   endfunction
 

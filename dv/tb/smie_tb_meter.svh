@@ -19,6 +19,15 @@ class smie_rate_op;
   smie_rate_op     id_pred;
 endclass
 
+// a cap set by command while recording, which may hold in place of the one before from the
+// start of the command to the read that saw it complete
+class smie_cap_step;
+  longint from;
+  longint to;
+  int     old_cap;
+  int     new_cap;
+endclass
+
 // weighted shares of the sources per cycle, from the handshakes and, where it was recorded, the
 // grant monitor's picks
 class smie_rate_meter;
@@ -59,9 +68,11 @@ class smie_rate_meter;
   int              normal_got    [4][];
   int              refused_got   [4][];
 
-  // per slot and direction, the first cycle of the current run with room under the cap
+  // per slot and direction, the first cycle of the current run with room under the cap, and the
+  // caps set by command in the order of their commands
   longint          base;
   longint          room_start    [int][];
+  smie_cap_step    cap_steps     [int][$];
 
   string           label;
   int              early_grants;
@@ -285,6 +296,36 @@ class smie_rate_meter;
     return cap > 0 ? cap : 1 << 20;
   endfunction
 
+  function void cap_change(int slot, bit is_write, int old_cap, int new_cap, longint from,
+                           longint to);
+    smie_cap_step step = new();
+    step.from = from;
+    step.to = to;
+    step.old_cap = old_cap;
+    step.new_cap = new_cap;
+    cap_steps[slot * 2 + int'(is_write)].push_back(step);
+  endfunction
+
+  // Cap of the key in a cycle, and the new cap while a command runs, or 0. The cycles are asked
+  // in ascending order, with step the index of the first command not yet complete.
+  function int cap_window(int key, longint cycle, inout int step, output int pending);
+    int count;
+    pending = 0;
+    if (!cap_steps.exists(key)) return cap_of(key / 2, key[0]);
+    count = cap_steps[key].size();
+    while (step < count && cycle > cap_steps[key][step].to) step++;
+    if (step == count) return cap_steps[key][count-1].new_cap;
+    if (cycle >= cap_steps[key][step].from) pending = cap_steps[key][step].new_cap;
+    return cap_steps[key][step].old_cap;
+  endfunction
+
+  // either cap may hold while its command runs
+  function int cap_at(int key, longint cycle, inout int step);
+    int pending;
+    int cap = cap_window(key, cycle, step, pending);
+    return cap > pending ? cap : pending;
+  endfunction
+
   // A request is outstanding under its slot's cap from the cycle after its grant to the cycle
   // of its R or B handshake, so room returned by a handshake in cycle T holds from T + 1.
   function void find_room(longint stop);
@@ -305,12 +346,12 @@ class smie_rate_meter;
     end
     foreach (change[key]) begin
       int outstanding = 0;
-      int cap = cap_of(key / 2, key[0]);
+      int step = 0;
       longint run = NO_ROOM + 1;
       room_start[key] = new[size];
       for (int i = 0; i < size; i++) begin
         outstanding += change[key][i];
-        if (outstanding >= cap) begin
+        if (outstanding >= cap_at(key, base + longint'(i), step)) begin
           room_start[key][i] = NO_ROOM;
           run = -1;
         end else begin
@@ -319,6 +360,70 @@ class smie_rate_meter;
         end
       end
     end
+  endfunction
+
+  // A request between its first downstream handshake and its upstream answer has been granted
+  // and is not yet answered, so these requests of a slot never outnumber its cap. After a cap is
+  // lowered the bound falls by one with each answer of the slot until it reaches the new cap,
+  // because nothing is granted at or above the cap meanwhile. at_cap counts the cycles in which a
+  // slot held exactly its cap with no command running, above_cap those above a lowered cap.
+  function void check_caps(output int at_cap, output int above_cap, output int fullest);
+    int open_count[int][];
+    int answers[int][];
+    longint lo = FAR;
+    longint last = env.ctl.cycle;
+    int size;
+    int faults = 0;
+    string first_fault = "";
+    at_cap = 0;
+    above_cap = 0;
+    fullest = 0;
+    foreach (ops[n])
+      if (ops[n].kind != REFUSED && ops[n].first >= 0) lo = earlier(lo, ops[n].first);
+    if (lo >= FAR) return;
+    size = int'(last - lo) + 2;
+
+    foreach (ops[n]) begin
+      smie_rate_op op = ops[n];
+      int key = op.slot * 2 + int'(op.is_write);
+      if (op.kind == REFUSED) continue;
+      if (!open_count.exists(key)) begin
+        open_count[key] = new[size];
+        answers[key] = new[size];
+      end
+      if (op.answer >= lo && op.answer <= last) answers[key][op.answer-lo]++;
+      if (op.first < 0 || op.first > last) continue;
+      open_count[key][op.first-lo]++;
+      open_count[key][earlier(ended(op.answer), last + 1)-lo]--;
+    end
+
+    foreach (open_count[key]) begin
+      int count = 0;
+      int step = 0;
+      int ceiling = -1;
+      for (int i = 0; i < size; i++) begin
+        int pending, bound;
+        int cap = cap_window(key, lo + longint'(i), step, pending);
+        count += open_count[key][i];
+        ceiling = ceiling < 0 ? cap : (ceiling - answers[key][i-1] > cap ?
+                                       ceiling - answers[key][i-1] : cap);
+        bound = ceiling > pending ? ceiling : pending;
+        if (count > fullest) fullest = count;
+        if (count == cap && pending == 0) at_cap++;
+        if (count > cap && pending == 0) above_cap++;
+        if (count <= bound) continue;
+        if (faults == 0)
+          first_fault = $sformatf("slot %0d %s in cycle %0d: %0d granted and unanswered, cap %0d, bound %0d%s",
+                                  key / 2, key[0] ? string'("writes") : string'("reads"),
+                                  lo + longint'(i), count, cap, bound,
+                                  pending != 0 ? $sformatf(" while a cap of %0d is set", pending) :
+                                                 string'(""));
+        faults++;
+      end
+    end
+    if (faults != 0)
+      env.error($sformatf("%0d cycles with more requests of a slot between their downstream transfer and their answer than its cap allows, first %s",
+                          faults, first_fault));
   endfunction
 
   // cycles of [from, to) in which the slot had room for one more read or write

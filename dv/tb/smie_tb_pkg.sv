@@ -42,6 +42,7 @@ package smie_tb_pkg;
   `include "smie_tb_tests_share.svh"
   `include "smie_tb_tests_rate.svh"
   `include "smie_tb_tests_arbiter.svh"
+  `include "smie_tb_tests_cap.svh"
   `include "smie_tb_tests_wchan.svh"
   `include "smie_tb_tests_arrival.svh"
   `include "smie_tb_test_list.svh"

@@ -194,6 +194,14 @@ class smie_tests;
         smie_cap_slots_return_test t = new(name);
         return t;
       end
+      "top_cap_random": begin
+        smie_cap_random_test t = new(name);
+        return t;
+      end
+      "top_cap_random_change": begin
+        smie_cap_random_change_test t = new(name);
+        return t;
+      end
       "top_write_share": begin
         smie_write_share_test t = new(name);
         return t;
