@@ -138,7 +138,7 @@ the path, and ccache is used when present. Regenerating the vectors
 ## Measured results
 
 Every figure below was measured here by the make target named with it, on
-commit f3eb5ff unless another commit is named. The targets are the
+commit c699fe9 unless another commit is named. The targets are the
 requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
@@ -146,20 +146,26 @@ requirements' figures.
 | Lines per cycle, 20,000 fault-free full-line reads and writes, half each, random addresses, four ports, memory latency 120 | at least 0.95 | 0.993 | `make test` (`top_throughput`) |
 | Same with addresses from 1,024-line pools, about 2% on a line in flight | | 0.986 | `make test` (`top_throughput_pool`) |
 | Downstream lines per cycle with reads alone, then full writes alone, four ports, memory latency 4 to 8, over 5,000 cycles | one verified line per cycle (test at least 0.98) | 1.000 and 1.000 | `make test` (`top_rate_one_class`) |
-| Lowest share of any port, measured at the ports, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 59.2%, a miss with weights 1, 1, 1, 4 (Known issues), and 100.0% with 2, 4, 4, 4 | `make test` (`top_rate_weights`) |
+| Lowest share of any port, grants placed from the handshakes, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 100.0% with either set of weights | `make test` (`top_rate_weights`) |
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.484 | `make test` (`top_maint_weight`) |
-| Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 99.9% | `make test` (`top_refusal_share`) |
-| Share of port 1 (read cap 4) over the cycles with room under its cap, measured at the ports | at least 90% | 97.9% (seed 306) | `make test` (`top_cap_return`) |
-| Lowest share of any port beside a port under a write cap of 9 (partial writes, weights 1, 1, 1, 1) and then a read cap of 2 (weights 2, 1, 2, 1), measured at the ports | at least 90% | 98.7% (seed 317) | `make test` (`top_cap_partial_share`) |
+| Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 122.9% | `make test` (`top_refusal_share`) |
+| Lowest share of port 1 (read cap 4), grants placed from the handshakes | at least 90% | 259.7% (seed 306) | `make test` (`top_cap_return`) |
+| Lowest share of any port beside a port under a write cap of 9 (partial writes, weights 1, 1, 1, 1) and then a read cap of 2 (weights 2, 1, 2, 1), grants placed from the handshakes | at least 90% | 98.7% (seed 317) | `make test` (`top_cap_partial_share`) |
+| Lowest share of any port while port 1 (weight 4) reads through two and then eight slots at a read cap of 1, grants from the grant monitor's picks | at least 90% | 103.8% (port 1 283.1% and 187.3%, seed 309) | `make test` (`top_cap_slots`) |
+| Same with port 1 on slots 40 to 47 beside ports of partial writes and reads at caps of 255, 14,000 cycles | at least 90% | 116.3% (port 1 190.7%, seed 318) | `make test` (`top_cap_slots_return`) |
+| Lowest share of any port over three phases of random weights, caps of 1 to 3 on 36 slots and random traffic, without and with cap changes in mid-traffic | at least 90% | 118.2% and 114.9% (seeds 319 and 320) | `make test` (`top_cap_random`, `top_cap_random_change`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
 | Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
 | Same on 16 IDs with a memory that returns due lines in a random order, four runs of 6,000 cycles | at most 40 | 27 in each run, also with the memory in order (seed 58) | `make test` (`top_latency_reorder`) |
 | Same with that memory while port 0 floods reads of an unbound slot beside its own reads, until a `slot_release` of its slot completes | at most 40 | 28 (seed 316) | `make test` (`top_refusal_flood_release`) |
-| Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles | at least 90% | 73.8%, a miss (82.4% with the steady memory, seed 315) | `make test` (`top_write_share`) |
-| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles | at least 90% | 96.5% (port 2, weight 2, seed 54), from the grant monitor | `make test` (`top_fairness`) |
-| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 100.0% (seed 197) | `make test` (`top_fairness_debt`) |
+| Added cycles at 90% load on four IDs per port with the first read of each ID returned 80 cycles late, and with the first reads of all ports returned together | at most 40 | 24 and 24 (seeds 59 and 60) | `make test` (`top_latency_held`, `top_latency_held_burst`) |
+| Same with 14 read pairs of one ID each per port, every second line returned first, rounds at 0.9 lines per cycle | at most 40 | 24, and 17 for the second reads (seed 318) | `make test` (`top_latency_held_pairs`) |
+| Added cycles in the measured phases, at most 90% load, after RREADY stretches, refusals, poisoned lines and read bursts on all four ports | at most 40 | 24 (seeds 320 and 321) | `make test` (`top_release_backpressure`, `top_release_bursts`) |
+| Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles, grants from the grant monitor's picks | at least 90% | 196.2% (seed 315) | `make test` (`top_write_share`) |
+| Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles, grants from the grant monitor's picks | at least 90% | 102.0% (port 3, weight 1, seed 54) | `make test` (`top_fairness`) |
+| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 99.9% (seed 197) | `make test` (`top_fairness_debt`) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.963 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
@@ -171,10 +177,11 @@ requirements' figures.
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f3eb5ff, 2026-12-22 | at most 30 minutes | 17.4 minutes, 95.5 CPU minutes (test 38.9, planted faults 50.3), with niced layout, synthesis and gate-level runs beside it | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
-The share figures of the table were measured with the definition that divided
-the MAC slot among the backlogged sources alone, each request counted from ten
-cycles after its arrival. `doc/testplan.rst` (Fairness) gives how the tests work
-out the present definition of `doc/interface.rst` and their figures under it.
+Every share figure counts each request under the definition of
+`doc/interface.rst` (Arbitration), from its earliest grant, and divides the MAC
+slot of each cycle among the sources with work. A grant is placed from the
+grant monitor's picks or from the downstream handshakes, as the row says
+(`doc/testplan.rst`, Fairness).
 
 ### Synthesis
 
@@ -322,8 +329,15 @@ f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
 `arb_source`, `arb_group`, `arb_small`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
 `optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
 (`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
-the RTL of their units is that of this tree, except that `arb_small` was laid
-out before the arbiter's answer registers. The runs of commits 37619fa
+the RTL of their units is that of this tree. The run of `arb_small` is that
+of commit 10f4b51. The run of commit 0333aaf (`smie_rverify`)
+holds its outputs to -50 ps as well, repairs hold with a margin of 20 ps
+(`SYN_HOLD_smie_rverify` in `mk/pnr.mk`) and places its 16 register file
+macros with `syn/macros_smie_rverify.tcl`, in two back-to-back stacks of four
+per bank with their pins facing open logic, because the macro placer left them
+side by side with their pin edges a few microns apart. Its RTL is that of this
+tree but for the bank constants, which have since moved from the package into
+the unit. The runs of commits 37619fa
 (`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
 (`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
 constrained with 0 ps, so their hold slack at the outputs is not that of the
@@ -333,8 +347,8 @@ synthesis and gate-level builds, which lengthened their wall times. Every run
 is routed with every net connected and no router violation. Every run but
 `smie_keystore` has no negative setup or hold slack at either corner.
 `smie_keystore` ends with a hold slack of -3.9 ps at BC, which fails the run's
-check (Known issues). `smie_rverify` and `smie_wpath` have no routed run on
-this RTL (Known issues).
+check (Known issues). `smie_wpath` has no routed run on this RTL (Known
+issues).
 
 | Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -346,11 +360,12 @@ this RTL (Known issues).
 | `smie_regs` | 32,785 | 0 | 4,063 | 32,316 | +477.9 / +1,131.2 | +57.3 / +9.4 | 25 | 11.5 | `make pnr SYN_PNR_UNITS=smie_regs` |
 | `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
 | `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
+| `smie_rverify` | 31,471 | 16 | 7,315 | 28,767 | +231.2 / +1,069.1 | +38.6 / +7.1 | 37 | 16.2 | `make pnr SYN_PNR_UNITS=smie_rverify` |
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
 | `arb_group` | 7,178 | 0 | 810 | 6,919 | +617.3 / +1,377.5 | +52.6 / +12.0 | 8 | 4.5 | `make pnr-parts SYN_PARTS=arb_group` |
-| `arb_small` | 64,757 | 0 | 7,393 | 62,844 | +34.0 / +1,103.5 | +48.8 / +28.9 | 64 | 19.1 | `make pnr-parts SYN_PARTS=arb_small` |
+| `arb_small` | 84,963 | 0 | 9,470 | 82,474 | -4.8 / +1,075.8, a miss | +75.8 / +33.7 | 106 | 24.2 | `make pnr-parts SYN_PARTS=arb_small SYN_CORES=5` |
 | `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
 | `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
@@ -372,7 +387,7 @@ the run that lays it out.
 | Module | Run | Routed on this RTL |
 |---|---|---|
 | `smie_maint`, `smie_init`, `smie_scrub`, `smie_faultq`, `smie_dnport` | each whole | yes |
-| `smie_rverify`, `smie_rverify_pick` | `smie_rverify` | not yet run |
+| `smie_rverify`, `smie_rverify_pick` | `smie_rverify` | yes |
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
@@ -384,7 +399,7 @@ the run that lays it out.
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
 | `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
-| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | yes, before the answer registers |
+| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | routed, setup at WC missed by 4.8 ps |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
 | `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
 | `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
@@ -477,11 +492,7 @@ pass fails the run until it is removed from the list. No test is listed.
   while write tags take every other input cycle, and `top_latency_mixed` and
   `top_latency_reorder` measure 27 cycles from RVALID.
 - Layout misses its release figure.
-  - `smie_rverify` has no layout run of its response buffer in two banks,
-    one per port pair, of eight register file macros of 64 x 64 each, with one
-    512-bit read bus and one write per bank. `SYN_UTIL_smie_rverify` in
-    `mk/pnr.mk` sets its utilization to 25%.
-  - `smie_wpath` (29 register file macros) does not route either. Global
+  - `smie_wpath` (29 register file macros) does not route. Global
     routing ended congested at 40% and at 25% utilization
     (`SYN_UTIL_smie_wpath`), the second with a total overflow of 9,197 at 23%
     of the routing resources used.
@@ -490,14 +501,17 @@ pass fails the run until it is removed from the list. No test is listed.
     repairs its hold with a margin of 20 ps, and that run has not been made.
   - `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and
     `tweak_rest` have no run on this RTL at the current constraints.
-  - `arb_small` meets setup at WC by only 34.0 ps. Its first run was stopped
-    by the machine's memory limit in detailed routing while a gate-level build
-    ran beside it, and the run was resumed from global routing, so its wall
-    time adds both parts. With the answer registers, synthesis alone
-    (`make pnr-synth-arb_small`) gives 79,149 cells in 9,120 µm² and a worst
-    setup slack before placement of +102.1 ps at WC and +1,088.7 ps at BC,
-    from a slot's read cap to a requester deficit, and the part has no layout
-    run on that RTL. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
+  - `arb_small` misses setup at WC by 4.8 ps (total -14.8 ps) after routing,
+    with every net routed, no router violation and positive hold slack. The
+    worst path (84 pins) runs from the previous cycle's append register
+    (`append_list_prev_q`) through the list count of the answer registers,
+    the answer slot select and the meter reserve into a requester deficit.
+    Taking the reserve's list counts from the registered counts alone would
+    shorten it, and that change has not been made. Its detailed routing
+    peaked at 24.2 GB on this 24 GB machine. The first attempt, at 8 threads
+    beside a synthesis run, was stopped by the memory limit, and the second
+    resumed from global routing at 5 threads, while the memory limit stopped
+    the synthesis run beside it instead, so its wall time adds both parts. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
     50,000 cells, and the top-level glue and the compare stage of
     `smie_search` are in no layout run.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
