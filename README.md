@@ -326,12 +326,11 @@ popcount and generation check are expressions and a function inside
 
 The runs below were made one at a time on 8 cores. The runs of commits
 f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
-`arb_source`, `arb_group`, `arb_small`), 970c129 (`smie_faultq`, `smie_ingress`, `optable_merge`,
-`optable_lists`, `optable_small`), eb3f2d0 (`smie_maint`) and 1e46b07
-(`mac_final`) hold their outputs to the minimum output delay of -50 ps, and
-the RTL of their units is that of this tree. The run of `arb_small` is that
-of commit 10f4b51. The run of commit 0333aaf (`smie_rverify`)
-holds its outputs to -50 ps as well, repairs hold with a margin of 20 ps
+`arb_source`), 10f4b51 (`arb_group`, `arb_small`), 970c129 (`smie_faultq`,
+`smie_ingress`, `optable_merge`, `optable_lists`, `optable_small`), eb3f2d0
+(`smie_maint`) and 1e46b07 (`mac_final`) hold their outputs to the minimum
+output delay of -50 ps, and the RTL of their units is that of this tree. The
+run of commit 0333aaf (`smie_rverify`) holds its outputs to -50 ps as well, repairs hold with a margin of 20 ps
 (`SYN_HOLD_smie_rverify` in `mk/pnr.mk`) and places its 16 register file
 macros with `syn/macros_smie_rverify.tcl`, in two back-to-back stacks of four
 per bank with their pins facing open logic, because the macro placer left them
@@ -364,7 +363,7 @@ issues).
 | `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
 | `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | `make pnr-parts SYN_PARTS=arb_source` |
 | `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
-| `arb_group` | 7,178 | 0 | 810 | 6,919 | +617.3 / +1,377.5 | +52.6 / +12.0 | 8 | 4.5 | `make pnr-parts SYN_PARTS=arb_group` |
+| `arb_group` | 7,359 | 0 | 824 | 7,098 | +716.3 / +1,415.6 | +56.3 / +6.7 | 13 | 7.4 | `make pnr-parts SYN_PARTS=arb_group` |
 | `arb_small` | 84,963 | 0 | 9,470 | 82,474 | -4.8 / +1,075.8, a miss | +75.8 / +33.7 | 106 | 24.2 | `make pnr-parts SYN_PARTS=arb_small SYN_CORES=5` |
 | `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
 | `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
