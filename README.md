@@ -344,9 +344,10 @@ current constraints, and `optable_wake` was laid out before a change of the
 list package in parts that it does not use. Several runs shared the machine with niced test builds,
 synthesis and gate-level builds, which lengthened their wall times. Every run
 is routed with every net connected and no router violation. Every run but
-`smie_keystore` has no negative setup or hold slack at either corner.
-`smie_keystore` ends with a hold slack of -3.9 ps at BC, which fails the run's
-check (Known issues). `smie_wpath` has no routed run on this RTL (Known
+`smie_keystore` and `arb_small` has no negative setup or hold slack at either
+corner. `smie_keystore` ends with a hold slack of -3.9 ps at BC and `arb_small`
+with a setup slack of -4.8 ps at WC, which fail their runs' checks (Known
+issues). `smie_wpath` has no routed run on this RTL (Known
 issues).
 
 | Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
