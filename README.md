@@ -458,6 +458,13 @@ Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. No test is listed.
 
+- The read verifier's two buffer banks serve one of their two ports per
+  cycle, so a line that waited for its same-ID predecessor is bounded only at
+  187 cycles from the time it becomes eligible (`doc/design.rst`, Read
+  verifier), far above the budget of 40 at 90% load. The budget rests on the
+  latency runs, whose worst figure is 27 cycles, and a traffic pattern that
+  keeps both ports of a bank asking for the bank in turn is not known to stay
+  within it.
 - The share tests do not check the eight-cycle bound after the grant of a
   same-ID predecessor of another slot or class, because it holds only for a
   request merged before that grant and the ports do not show the merge. They
