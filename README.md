@@ -174,7 +174,7 @@ requirements' figures.
 | Wait of a correction job's raw read after a FIXED result of the same domain, from the write-back's grant as seen at the ports, under read and key load | at most 140 cycles plus the later MAC input cycles (`doc/interface.rst`) | 52 worst over 40 jobs, at a memory latency of 10 (seed 160) | `make test` (`top_search_fixed_wait_load`) |
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.161 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit f3eb5ff, 2026-12-22 | at most 30 minutes | 17.4 minutes, 95.5 CPU minutes (test 38.9, planted faults 50.3), with niced layout, synthesis and gate-level runs beside it | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit c83f045, 2026-12-23 | at most 30 minutes | 19.3 minutes, 112.4 CPU minutes (test 42.0, planted faults 64.6), with a niced synthesis run beside it. A run of commit c699fe9 beside an un-niced layout run failed, because the op table proof reached its 540-second limit, and the proof takes 50 seconds in this run | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 Every share figure counts each request under the definition of
@@ -420,20 +420,19 @@ does not name.
 
 ### Tests, coverage, formal and planted faults
 
-On commit f3eb5ff `make test` (run by `.ci/run`) ends with 125,546 passed and
-0 failed checks, with `top_cap_slots`, `top_rate_weights` and
-`top_write_share` listed as failing. The unit testbenches count individual
-checks (crypto 99,104, key store and registers 25,289, correction search 634,
-register header 218) or tests (ingress and downstream port 25, op table and
-arbiter 48 on each of two seeds, write path and read verifier 20), and the
-top-level suite counts 160 runs on both builds. `make lint` and `make elab`
+On commit c83f045 `make test` (run by `.ci/run`) ends with 125,567 passed and
+0 failed checks, with no test listed as failing. The unit testbenches count
+individual checks (crypto 99,104, key store and registers 25,289, correction
+search 634, register header 218) or tests (ingress and downstream port 25, op
+table and arbiter 52 on each of two seeds, write path and read verifier 22),
+and the top-level suite counts 171 runs on both builds. `make lint` and `make elab`
 are clean on both builds.
 The false-correction bound of `doc/collision.rst` is 3.1e-17, 9.0e-15 and
 1.7e-12 for weight limits 1, 2 and 3, computed from the formula on that page
 with no make target.
 
-On commit f3eb5ff `make coverage` measures 100.0% of the counted lines (2,928)
-and 100.0% of the branches (1,124) of `rtl/*.sv` over every test suite, after
+On commit c83f045 `make coverage` measures 100.0% of the counted lines (3,097)
+and 100.0% of the branches (1,144) of `rtl/*.sv` over every test suite, after
 one waiver with its reason in `dv/coverage_waivers.txt`, and every one of the
 30 cover points of `doc/testplan.rst` is hit. The figures are Verilator's block
 and branch counters, as `doc/testplan.rst` defines them. Expression and toggle
@@ -441,11 +440,8 @@ coverage are not measured. `make formal` runs ten proofs, every one unbounded:
 the FIFO, the read order, the ready lists, the wake stages, the key use count,
 the fault queue, the arbiter group, the arbiter source choice, the maintenance
 pick and the whole op table with two merge lanes (at 4 entries and 2 slots).
-`make mutants` kills 60 of the 63 planted faults of the table with the one test
-each row names, M26 is proved equivalent and M29 and M58 are waived. Rows M80
-to M86 were drawn after that commit and run alone
-(`scripts/mutants.py run --rows M80,M81,M82,M83,M84,M85,M86`). Six are killed
-and M82 is proved equivalent.
+`make mutants` kills 66 of the 70 planted faults of the table with the one test
+each row names, M26 and M82 are proved equivalent and M29 and M58 are waived.
 
 `make model` runs the two Murphi models in six scenarios, all without error,
 with the states and rules that `doc/ordering.rst` gives for each, in 10.4
@@ -527,7 +523,7 @@ pass fails the run until it is removed from the list. No test is listed.
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
   been simulated. Every unit netlist of the RTL of commit f3eb5ff passes its
   own top-level test (`make gate-units`).
-- `.ci/run` took 95.5 CPU minutes on commit f3eb5ff (8 cores), under the 150
+- `.ci/run` took 112.4 CPU minutes on commit c83f045 (8 cores), under the 150
   of the budget. It has not been run on two cores since commit 1c5fc76, whose
   run took 72.2 minutes of the 120 allowed.
 - A reset pulse that falls between two clock edges is not seen by
