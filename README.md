@@ -190,15 +190,15 @@ and times the stitched netlist as one design before placement, at the slow
 corner (WC) and the fast corner (BC), data pins only (`doc/design.rst`,
 Synthesis). Ports carry the budgets of `syn/constraint.sdc` given there, so a
 path from a port starts 500 ps into the cycle. Run on the RTL of commit
-f3eb5ff, the whole design has 1,782,924 cells and 76 RAM macros in
-249,349 µm², with a worst setup slack of +506.6 ps at WC (the ingress arrival
-pointer into the initializer's run line) and +1,415.9 ps at BC, and no
-negative setup path. Hold slack before the clock tree is built is +41.9 ps at
+10f4b51, which is the RTL of this tree, the whole design has 1,840,459 cells
+and 60 RAM macros in 251,344 µm², with a worst setup slack of +181.0 ps at WC
+(a pick register of the arbiter into a requester deficit) and +1,390.8 ps at
+BC, and no negative setup path. Hold slack before the clock tree is built is +41.9 ps at
 WC and -5.8 ps at BC, with the minimum output delay of -50 ps. It is reported
-only, because hold is repaired after placement. The run (`make synth
-SYN_JOBS=2`) took about 100 minutes beside a layout run, and units whose RTL
-stamp had not changed kept their netlists when the arbiter, the read verifier
-and the top level were synthesized again. Every netlist carries the RTL stamp
+only, because hold is repaired after placement. The arbiter's synthesis alone
+took about 115 minutes of `make synth SYN_JOBS=2`, most of it in ABC, and the
+units whose RTL stamp had not changed kept the netlists of a full run made the
+same day on the RTL of commit c153464. Every netlist carries the RTL stamp
 of `syn/rtl_stamp.py`, and the gate-level targets refuse a netlist whose stamp
 differs from the tree.
 
@@ -206,13 +206,13 @@ differs from the tree.
 |---|---|---|---|---|---|
 | `g_ingress[0..3].u_ingress` | 48,258 (port 0) | 6,700 (port 0) | 0 | +806.2 ps | arrival FIFO pointer of port 1 to the R output register of port 2 |
 | `u_optable` | 536,324 | 64,522 | 0 | +1,053.3 ps | ingress arrival FIFO pointer to the merge register |
-| `u_arb` | 222,939 | 26,575 | 0 | +620.0 ps | op table ID predecessor register to a list count |
+| `u_arb` | 281,802 | 32,760 | 0 | +181.0 ps | `arb_optable_pick_slot` to a requester deficit |
 | `u_mac` | 290,559 | 38,744 | 0 | +646.3 ps | round 10 key of the final AES to `mac_out` |
 | `u_tweak` | 83,407 | 12,459 | 8 | +1,079.3 ps | key store RAM read to the round 2 state |
 | `u_keystore` | 39,861 | 10,013 | 3 | +1,427.8 ps | downstream R slice count to `keystore_slot_gen` |
 | `g_search.u_search` | 268,311 | 34,018 | 0 | +643.7 ps | ingress arrival FIFO pointer to a job's stale watch |
 | `u_wpath` | 44,775 | 12,976 | 29 | +1,615.3 ps | write queue count to itself |
-| `u_rverify` | 24,152 | 10,860 | 32 | +631.6 ps | `mac_out` to an entry's ready flag |
+| `u_rverify` | 22,808 | 6,745 | 16 | +1,134.5 ps | `mac_out` to a release register |
 | `u_dnport` | 30,749 | 4,892 | 2 | +1,463.0 ps | `m_axi_rid` to the R slice |
 | `u_faultq` | 6,198 | 1,368 | 2 | +1,164.3 ps | `paddr` to a drop counter |
 | `u_regs` | 29,309 | 3,850 | 0 | +1,059.5 ps | `paddr` to `apb_rdata_q` |
@@ -224,11 +224,6 @@ differs from the tree.
 Cells and area are each unit's own synthesis report, and the slack and paths
 come from the stitched design. The op table maps with ABC's area script
 (`syn/config.mk`), and every other unit with the flow's speed script.
-The rows of `u_arb` and `u_rverify` are those of commit f3eb5ff, which has
-neither the arbiter's answer registers nor the read verifier's two buffer
-banks. The read verifier of this tree maps its two banks to 16
-`fakeregfile_64x64`, so the design holds 60 RAM macros. Neither unit has been
-synthesized in the full design on the RTL of this tree.
 
 ### Gate level
 
