@@ -228,18 +228,19 @@ come from the stitched design. The op table maps with ABC's area script
 ### Gate level
 
 `make gate-reset` takes each of the 18 unit netlists and the glue of `smie_top`
-from X through reset in Icarus. All 19 pass on the netlists of the RTL of
-commit f3eb5ff.
+from X through reset in Icarus. All 19 pass on the netlists of the RTL of this
+tree (run on commit 31fadc7).
 
 `make gate-units` builds the top-level testbench with Verilator 18 times, once
 for each unit with its synthesized netlist in place of its RTL and every other
 unit left as RTL, and runs one short test with the full scoreboard. Before each
 build it checks the netlist's RTL stamp. The maintenance units run
 `top_maint_cmds`, the search a weight-1 correction (`top_search_w1_time`), and
-every other unit `top_random_mixed`. The netlists are those of the RTL of
-commit f3eb5ff. The builds ran on commits 52b91a2 to d5f36b4. The commits before
-f3eb5ff hold the earlier arbiter RTL, which only the builds of other units'
-netlists contain, and the arbiter's netlist was built on d5f36b4.
+every other unit `top_random_mixed`. The netlists of the read verifier and the
+arbiter are those of the RTL of this tree, built on commit 31fadc7. The other
+16 netlists are those of the RTL of commit f3eb5ff, which their units still
+have, and their builds ran on commits 52b91a2 to d5f36b4, so they hold the
+earlier arbiter and read verifier RTL and the testbench of those commits.
 All 18 pass. The op table's build took 138 minutes, 136 of them in Verilator
 at a peak of 10.6 GB, and the MAC's and the search's took 66 and 34 minutes.
 
@@ -249,7 +250,7 @@ at a peak of 10.6 GB, and the MAC's and the search's took 66 and 34 minutes.
 | `smie_init` | `top_maint_cmds` (49) | PASS | 234 | 2.0 | `smie_init_chk` |
 | `smie_scrub` | `top_maint_cmds` (49) | PASS | 189 | 2.2 | `smie_scrub_chk` |
 | `smie_faultq` | `top_random_mixed` (21) | PASS | 282 | 35.4 | `smie_faultq_chk`, `smie_ram_1r1w_chk` |
-| `smie_rverify` | `top_random_mixed` (21) | PASS | 350 | 43.4 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
+| `smie_rverify` | `top_random_mixed` (21) | PASS | 154 | 26.2 | `smie_rverify_chk`, `smie_ram_1r1w_chk` |
 | `smie_dnport` | `top_random_mixed` (21) | PASS | 358 | 37.3 | `smie_dnport_chk`, `smie_ram_1r1w_chk` |
 | `smie_wpath` | `top_random_mixed` (21) | PASS | 365 | 24.9 | `smie_wpath_chk`, `smie_ram_1r1w_chk` |
 | `smie_regs` | `top_random_mixed` (21) | PASS | 182 | 24.8 | `smie_regs_chk` |
@@ -259,7 +260,7 @@ at a peak of 10.6 GB, and the MAC's and the search's took 66 and 34 minutes.
 | `smie_ingress_port1` | `top_random_mixed` (21) | PASS | 200 | 33.4 | `smie_ingress_chk` |
 | `smie_ingress_port2` | `top_random_mixed` (21) | PASS | 253 | 20.4 | `smie_ingress_chk` |
 | `smie_ingress_port3` | `top_random_mixed` (21) | PASS | 231 | 16.7 | `smie_ingress_chk` |
-| `smie_arb` | `top_random_mixed` (21) | PASS | 893 | 17.1 | `smie_arb_chk`, `smie_arb_group_chk` |
+| `smie_arb` | `top_random_mixed` (21) | PASS | 599 | 25.6 | `smie_arb_chk`, `smie_arb_group_chk` |
 | `smie_mac` | `top_random_mixed` (21) | PASS | 3,977 | 43.6 | `smie_mac_chk` |
 | `smie_optable` | `top_random_mixed` (21) | PASS | 8,270 | 39.4 | `smie_optable_chk`, `smie_top_chk` |
 | `smie_search` | `top_search_w1_time` (86) | PASS | 2,027 | 12.2 | `smie_search_chk` |
