@@ -314,8 +314,9 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        leaves port 1 at 0.83, against 1.10 without it
      - Major
      - The arbiter change of rows 32 and 33 charges a pick made alone only
-       down to zero. Port 1 then receives at least 1.036 of its share once the
-       other sources join (port weights 2, 1, 2 and 2, seed 197)
+       down to zero. Port 1 then receives at least 0.999 of its share in every
+       window once the other sources join (port weights 2, 1, 2 and 2, seed
+       197)
      - ``top_fairness_debt``, ``pwrite_alone`` in ``make test-optarb``
    * - 31
      - The arbiter text said that a positive balance is kept up to one quantum
@@ -367,8 +368,10 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        ports receive 0.857 of their share, although the specification charges
        a refusal to its own port's share
      - Major
-     - None yet. Listed in the README's known issues
-     - No test yet
+     - The refusal list is a candidate of its own source in a1, and a2
+       charges a refusal to its source, so refusals take a share of their own
+       port and never more (``doc/design.rst``, Arbiter)
+     - ``top_refusal_closing``
    * - 36
      - Port 1 reads with ``max_rd`` 4 and 32 trackers, so it blinks on and off
        its cap. The specification counts its request as backlogged from the
@@ -378,8 +381,11 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        ``max_rd`` 16). The same gap follows the end of a same-line
        predecessor
      - Major
-     - None yet. Listed in the README's known issues
-     - No test yet
+     - The specification counts a request from its earliest grant, four
+       cycles after the answer that returns its room and 11 or 12 cycles
+       after the end of its same-line predecessor, and the late tier picks a
+       capped slot in the cycle its room returns (row 86)
+     - ``top_cap_return``
    * - 37
      - Port 2 (weight 2) has no candidate for one cycle in every 25, for
        example while a credit or a key-load hold is registered at a0. At a
@@ -414,8 +420,10 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        normal work, so a master that keeps sending to an unbound slot receives
        no normal grants while its refusals last
      - Minor
-     - None yet. Listed in the README's known issues
-     - No test yet
+     - A source's refusals and its normal work take turns in its slot and
+       group choices, and the specification counts a refusal as one MAC slot
+       received by its port (row 45)
+     - ``top_refusal_share``, ``refuse_share`` in ``make test-optarb``
    * - 41
      - The quantum and the deficit widths were not stated, and "keeps any debt
        less one quantum" could be read two ways
@@ -451,9 +459,10 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        for the normal path. Port 1 receives about 83% of its share, and about
        40% with eight capped slots
      - Major
-     - None. The late tier mends the case of one capped slot per source. Listed
-       in the README's known issues
-     - ``top_cap_return`` (one slot only)
+     - The late tier mends the case of one capped slot per source, and the
+       answer registers (rows 101 to 103) offer the returned place of any
+       other slot one cycle after the answer (row 91)
+     - ``top_cap_return``, ``top_cap_slots``, ``top_cap_slots_return``
    * - 45
      - Port 1 sends full writes to slot T and keeps writing to a released slot
        S. Half of its picks are refusals, charged to its share and counted as
@@ -614,18 +623,16 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        port 2 falls below 90% of its share once such a stretch lasts about
        1,200 cycles of a window
      - Major
-     - None yet. Serving returned lines and write tags in grant order, from a
-       grant time kept per operation, would split the input as the arbiter
-       granted it. Listed in the README's known issues
-     - No test yet
+     - The turn rule of row 68 replaced the age rule
+     - ``top_write_share``
    * - 65
      - The read latency is counted from the downstream R handshake, so a line
        that the memory offers while RREADY is low is not counted. In a run of
        128 returned lines beside waiting write tags the last one waits about 7
        cycles at the memory
      - Minor
-     - The rule adds at most one cycle in 17 of such a wait. Counting from the
-       first RVALID cycle is listed in the README's known issues
+     - The latency is counted from the first RVALID cycle (``doc/design.rst``,
+       Read latency), and row 76 gives what that count still leaves out
      - ``top_latency``
    * - 66
      - The raw read wait bound of 682 cycles summed 32 write tags and 63
@@ -688,10 +695,12 @@ The fixes are part of ``doc/interface.rst`` and ``doc/design.rst``.
        candidate keeps only its debt (row 37) and its next request waits for
        the following refill
      - Major
-     - None yet. A lone refill of a requester that gains a candidate with a
-       deficit above minus one quantum gave 1.04 to 1.08 in the model, before
-       the a0 and a1 lag. Listed in the README's known issues
-     - No test yet
+     - None in the arbiter. The specification counts a request as backlogged
+       only from its earliest grant and divides the MAC slot among the sources
+       with work (row 73). ``top_write_share`` runs this traffic with a steady
+       memory and then with the pauses of row 73, and port 2 receives 1.962
+       of its share in its lowest window (seed 315)
+     - ``top_write_share``
    * - 73
      - The same traffic with a 200-cycle memory pause every 2,000 cycles. The
        64 downstream writes wait for B, the write-queue credits are empty for

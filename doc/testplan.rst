@@ -633,11 +633,9 @@ Port   Share  Reads  Reads / cycle   Read trackers   Writes / cycle   Write trac
 At an even mix port 2 would need 33 read trackers, so its own 32 would hold it
 near 97% of its share before any loss in the arbiter.
 
-With seed 54 (``make test``) the lowest shares of ports 0 to 3 are 1.133,
-1.021, 1.061 and 1.021. Ports 1 and 3 are backlogged in all 20,000 cycles and
-port 2 in 18,153. The maintenance source waits in 171 cycles. In 14 grants a
-request was granted five to seven cycles after a same-ID predecessor of another
-slot, each having arrived three to five cycles before that grant.
+With seed 54 (``make test``) the lowest share of ports 1 to 3 is 1.020, that
+of port 3. Fifteen requests are granted sooner than eight cycles after the
+grant of a same-ID predecessor of another slot or class.
 
 Share measure
 ^^^^^^^^^^^^^
@@ -856,11 +854,10 @@ lines per cycle.
 20,000 cycles after 1,000 cycles of warm-up with the port weights 1, 1, 1 and 4,
 and again with weights drawn from 1 to 4 by the seed. Every port must receive
 at least 0.90 of its share in each of the 10,001 windows of both runs. With
-seed 303 (``make test``) ports 0 to 2 receive 1.001 of their shares with the
-weights 1, 1, 1 and 4, and every port 1.000 with the weights 2, 4, 4 and 4.
-Port 3 is held by its 32 read trackers and most of its reads are granted at
-their earliest grant, so it is backlogged in 9,730 of the 20,000 cycles while
-it has work in all of them, and it receives 1.993 of its share.
+seed 303 (``make test``) the lowest share of any port is 1.000 with either set
+of weights. With the weights 1, 1, 1 and 4, port 3 is held by its 32 read
+trackers and most of its reads are granted at their earliest grant, so it is
+backlogged in only part of the cycles in which it has work.
 
 ``top_refusal_flood`` sets the port weights to 1, 1, 2 and 1 and leaves the
 maintenance source idle at weight 1. Slots 6, 7 and 8 are bound to domains 1 to
@@ -903,7 +900,7 @@ under its cap and is backlogged from four cycles after each return of room.
 Every port must receive at least 0.90 of its share in every window. The cap
 counts from the grant, which the ports do not show, so the figure rests on the
 placement of the grants from the handshakes. With seed 306 (``make test``)
-port 1 receives 2.435 of its share and ports 0, 2 and 3 at least 0.999.
+port 1 receives 2.597 of its share in its lowest window.
 
 ``top_cap_partial_share`` runs twice on the slots and memory latency of
 ``top_cap_return`` and records each run as that test does. Slot 21 has caps of
@@ -2142,6 +2139,18 @@ the first cycle and may be asserted again in any later cycle.
      - abc pdr
      - Unbounded
      - ``smie_arb_group_chk``: ``a_refuse_offered``, ``a_positive_offered``
+   * - ``smie_arb_source``
+     - ``smie_arb_source``, full size
+     - A refusal or normal group candidate, or the refusal list, with a
+       positive deficit in every cycle is offered within 9 cycles. The choice
+       takes the first nonempty tier and a late candidate only when the source
+       has no other. The refusal list deficit stays between one below the
+       floor and its quantum of one, and a pick made alone leaves it no new
+       debt
+     - abc pdr
+     - Unbounded
+     - None. ``smie_arb_chk`` checks only the validity and tier of the source
+       candidates
    * - ``smie_maint``
      - ``smie_maint``, full size
      - A request taken from a client reaches the op table once and unchanged,
@@ -2216,11 +2225,11 @@ round robin only while a chain of such successors lasts. A queued entry is
 answered under (d), and a granted one is answered two cycles after its pick
 and completes when its completion comes.
 
-All nine proofs pass with SymbiYosys 0.68 and Yosys 0.69. ``make formal
-JOBS=2`` took about four minutes on a heavily loaded machine, with
-``smie_optable`` the longest proof at 150 seconds and ``smie_arb_group`` next at
-43 seconds. Each sby file stops its proof after 300 seconds, ``smie_optable``
-after 540.
+All ten proofs pass with SymbiYosys 0.68 and Yosys 0.69. In ``.ci/run`` on
+commit c83f045 ``make formal`` took 1.4 processor minutes, with
+``smie_optable`` the longest proof at 50 seconds. Each sby file stops its proof
+after 300 seconds, ``smie_optable`` after 540, so a heavily loaded machine can
+stop the op table proof before it closes.
 
 Coverage
 --------
@@ -2244,7 +2253,7 @@ them as follows:
 * Lines. A source line is hit when a counter whose block holds the line has
   counted at least once. The total is over the lines that some counter holds,
   so continuous assignments and port connections, which carry no counter, are
-  not part of it. Six files have no counter at all (``smie_top``, the four
+  not part of it. Seven files have no counter at all (``smie_top``, the five
   packages and ``smie_aes_key_step``).
 * Branches. Each arm of a decision is one branch, hit when its counter has
   counted at least once. These are the counters of Verilator's branch type
@@ -2262,11 +2271,11 @@ file's figures, the counters still missed and one summary line per measure.
 ``dv/coverage_waivers.txt`` lists each excluded range with the text its first
 line must hold, the kinds of counter it excludes where not all of them, and
 the reason. A waiver whose first line no longer holds its text, or whose range
-holds no missed counter, fails the target. Two reasons occur. A guard that no
-register value can reach is defensive. A block that ends in ``return`` is
-never counted, because Verilator 5.052 does not increment the counter of such
-a block, and the deficit refill of both arbiter levels and the status
-translation of the registers are written that way.
+holds no missed counter, fails the target. A range is waived for one of two
+reasons. A guard that no register value can reach is defensive. A block that
+ends in ``return`` is never counted, because Verilator 5.052 does not increment
+the counter of such a block. The one waiver is of the second kind, the status
+translation of the registers.
 
 .. list-table::
    :header-rows: 1
@@ -2276,10 +2285,10 @@ translation of the registers are written that way.
      - ``make coverage``
      - Target
    * - Lines
-     - 100.0% (2,737 of 2,737) after the waivers
+     - 100.0% (3,097 of 3,097) after the waiver
      - At least 90%
    * - Branches
-     - 100.0% (1,079 of 1,079) after the waivers
+     - 100.0% (1,144 of 1,144) after the waiver
      - At least 90%
    * - Cover points
      - 30 of 30 hit
@@ -2289,12 +2298,12 @@ The counters change no result of a top-level test or of the unit testbenches
 other than the search. Verilator draws the random initial value of each
 variable from a hash of its name, so the values do not depend on what else a
 build holds, and the testbenches carry no counters. This was compared when the
-suite had 97 top-level runs, and has not been repeated on the 139 runs of the
+suite had 97 top-level runs, and has not been repeated on the 171 runs of the
 current suite. The logs of those 97 runs and of the crypto, key store, ingress,
 op table and write path testbenches were the same with and without counters,
 figures included. The search testbench draws its random numbers in another
 order when the model has counters: its weight-2 job took 132,043 cycles instead
-of 132,045, with the same 544 checks passing (the suite has 608 checks now).
+of 132,045, with the same 544 checks passing (the suite has 634 checks).
 Its test model is therefore built without counters, and ``make coverage``
 builds a second search model with them and runs the search suite once more.
 
@@ -2303,10 +2312,10 @@ build more than repays. Measured in ``make test`` on three cores of a loaded
 machine, at 97 top-level runs, building every model with counters took 2,400
 processor seconds and the runs 890, of which the top-level runs took 757 (461
 without counters).
-A second set of models and runs for coverage alone, as before, took about 35
-processor minutes to build and 10 to run. ``make coverage`` now takes about 3
-processor minutes, nearly all of it the search model, and 5 seconds to merge
-and report.
+A second set of models and runs for coverage alone took about 35 processor
+minutes to build and 10 to run at that size. ``make coverage`` took 1.6
+processor minutes in ``.ci/run`` on commit c83f045, nearly all of it the search
+model.
 
 Cover points
 ~~~~~~~~~~~~

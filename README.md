@@ -149,12 +149,12 @@ requirements' figures.
 | Lowest share of any port, grants placed from the handshakes, reads alone with port weights 1, 1, 1, 4 and then 2, 4, 4, 4 (seed 303) | at least 90% | 100.0% with either set of weights | `make test` (`top_rate_weights`) |
 | Lines per cycle of port 2 (weight 2) while port 0 floods reads of an unbound slot, lowest window of 10,000 cycles | at least 0.36 | 0.400 | `make test` (`top_refusal_flood`) |
 | Init lines per cycle at maintenance weight 4 under load, CMD write to completion | at least 0.45 | 0.484 | `make test` (`top_maint_weight`) |
-| Share of a port's writes beside its own refusals, 3,000 cycles | at least 90% | 122.9% | `make test` (`top_refusal_share`) |
+| Share of a port's writes beside its own refusals, 3,000 cycles, grants placed from the handshakes | at least 90% | 122.9% | `make test` (`top_refusal_share`) |
 | Lowest share of port 1 (read cap 4), grants placed from the handshakes | at least 90% | 259.7% (seed 306) | `make test` (`top_cap_return`) |
 | Lowest share of any port beside a port under a write cap of 9 (partial writes, weights 1, 1, 1, 1) and then a read cap of 2 (weights 2, 1, 2, 1), grants placed from the handshakes | at least 90% | 98.7% (seed 317) | `make test` (`top_cap_partial_share`) |
 | Lowest share of any port while port 1 (weight 4) reads through two and then eight slots at a read cap of 1, grants from the grant monitor's picks | at least 90% | 103.8% (port 1 283.1% and 187.3%, seed 309) | `make test` (`top_cap_slots`) |
 | Same with port 1 on slots 40 to 47 beside ports of partial writes and reads at caps of 255, 14,000 cycles | at least 90% | 116.3% (port 1 190.7%, seed 318) | `make test` (`top_cap_slots_return`) |
-| Lowest share of any port over three phases of random weights, caps of 1 to 3 on 36 slots and random traffic, without and with cap changes in mid-traffic | at least 90% | 118.2% and 114.9% (seeds 319 and 320) | `make test` (`top_cap_random`, `top_cap_random_change`) |
+| Lowest share of any port over three phases of random weights, caps of 1 to 3 on 36 slots and random traffic, without and with cap changes in mid-traffic, grants from the grant monitor's picks | at least 90% | 118.2% and 114.9% (seeds 319 and 320) | `make test` (`top_cap_random`, `top_cap_random_change`) |
 | Added cycles from the first downstream RVALID of a read to the upstream RVALID, unloaded | at most 26 | 24 | `make test` (`top_latency`) |
 | Same at 90% load (0.900 of 0.9 offered accepted) | at most 40 | 27 worst, 18.4 mean | `make test` (`top_latency`) |
 | Same at 90% load with reads and full writes in phases of 100 cycles and a 120-cycle memory | at most 40 | 27 worst, 18.6 mean (seed 57) | `make test` (`top_latency_mixed`) |
@@ -165,7 +165,7 @@ requirements' figures.
 | Added cycles in the measured phases, at most 90% load, after RREADY stretches, refusals, poisoned lines and read bursts on all four ports | at most 40 | 24 (seeds 320 and 321) | `make test` (`top_release_backpressure`, `top_release_bursts`) |
 | Lowest share of port 2 (weight 2, full writes alone) while ports 0, 1 and 3 keep the MAC input busy with returned lines, steady and pausing memory, every window of 10,000 cycles, grants from the grant monitor's picks | at least 90% | 196.2% (seed 315) | `make test` (`top_write_share`) |
 | Lowest share of ports 1 to 3, received over owed, while port 0 floods partial writes and four-bit faults and keeps the correction engine busy, every window of 10,000 cycles, grants from the grant monitor's picks | at least 90% | 102.0% (port 3, weight 1, seed 54) | `make test` (`top_fairness`) |
-| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone | at least 90% | 99.9% (seed 197) | `make test` (`top_fairness_debt`) |
+| Lowest share of port 1 (weight 1), every window of 10,000 cycles once the other ports and the maintenance source join, after 20,000 cycles of partial writes alone, grants from the grant monitor's picks | at least 90% | 99.9% (seed 197) | `make test` (`top_fairness_debt`) |
 | Rate of a port's other lines while one line is written back to back, over their rate without it | | 0.963 | `make test` (`top_hot_line`) |
 | Weight-2 search, CMD write to the result leaving RUNNING, no other job | within 135,000 cycles | 132,078 | `make test` (`top_search_w2_time`) |
 | Weight-1 search, same | | 750 | `make test` (`top_search_w1_time`) |
@@ -335,8 +335,8 @@ run of commit 0333aaf (`smie_rverify`) holds its outputs to -50 ps as well, repa
 macros with `syn/macros_smie_rverify.tcl`, in two back-to-back stacks of four
 per bank with their pins facing open logic, because the macro placer left them
 side by side with their pin edges a few microns apart. Its RTL is that of this
-tree but for the bank constants, which have since moved from the package into
-the unit. The runs of commits 37619fa
+tree except that the bank constants were declared in `smie_pkg.sv` rather than
+in the unit. The runs of commits 37619fa
 (`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
 (`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
 constrained with 0 ps, so their hold slack at the outputs is not that of the
@@ -454,13 +454,13 @@ Failing tests are kept in the suite and listed in `dv/known_issues.txt`, which
 the test runner reads so that they do not fail CI. A listed test that starts to
 pass fails the run until it is removed from the list. No test is listed.
 
-- The read verifier's two buffer banks serve one of their two ports per
-  cycle, so a line that waited for its same-ID predecessor is bounded only at
-  187 cycles from the time it becomes eligible (`doc/design.rst`, Read
-  verifier), far above the budget of 40 at 90% load. The budget rests on the
-  latency runs, whose worst figure is 27 cycles, and a traffic pattern that
-  keeps both ports of a bank asking for the bank in turn is not known to stay
-  within it.
+- The read verifier's two buffer banks serve one of their two ports per cycle,
+  so a line that waited for its same-ID predecessor is bounded only at 187
+  cycles from the time it becomes eligible (`doc/design.rst`, Read verifier),
+  far above the budget of 40 at 90% load. The budget rests on the latency runs,
+  whose worst figure is 28 cycles (`top_refusal_flood_release`), and a traffic
+  pattern that keeps both ports of a bank asking for the bank in turn is not
+  known to stay within it.
 - The share tests do not check the eight-cycle bound after the grant of a
   same-ID predecessor of another slot or class, because it holds only for a
   request merged before that grant and the ports do not show the merge. They
@@ -468,55 +468,50 @@ pass fails the run until it is removed from the list. No test is listed.
   `top_fairness`, seed 54).
 - Arbiter faults that the current arbiter leaves (`doc/design_review.rst`):
   refusals picked while the meter is empty charge their port's deficit below
-  zero (row 34), and a source without a candidate at a refill loses its
-  balance (row 37). A capped port of partial writes that is picked at its
-  first chance after each return can leave the other ports as little as about
-  0.79 of their share under the specification's definition (rows 85 and 107).
-  The second of two read answers, or of two write answers, that return places
-  to one port in the same cycle is granted through a0, three cycles after its
-  earliest grant (row 102). Slot weights within a port are far from exact
-  while another port takes every other pick (slots weighted 1 and 3 received
-  897 and 1,103 picks in the op table unit test `refuse_share`), because the
-  slot deficits reach a0 a pick late. A released slot takes its turns among
-  the other slots of its port, so its release can take tens of thousands of
-  cycles beside a busy slot of weight 255 of the same port (row 52). No top-level test reaches rows 34, 37 or 52,
+  zero (row 34), and a source without a candidate at a refill loses its balance
+  (row 37). A capped port of partial writes that is picked at its first chance
+  after each return can leave the other ports as little as about 0.79 of their
+  share under the specification's definition (rows 85 and 107). The second of
+  two read answers, or of two write answers, that return places to one port in
+  the same cycle is granted through a0, three cycles after its earliest grant
+  (row 102). Slot weights within a port are far from exact while another port
+  takes every other pick, because the slot deficits reach a0 a pick late, so
+  the op table unit test `refuse_share` checks slot weights with the port
+  alone. A released slot takes its turns among the other slots of its port, so
+  its release can take tens of thousands of cycles beside a busy slot of weight
+  255 of the same port (row 52). No top-level test reaches rows 34, 37 or 52,
   or the partial writes of weight 2 of row 85.
 - Returned lines and write tags offered together take the MAC input in turn
   (`doc/design.rst`, MAC pipeline). The review of the turn rule on the design
   text, which ended after its RTL was written, found it free of deadlock and
-  credit cycles, and found three weaknesses that remain: a port sending only
-  full writes falls to 0.83 to 0.88 of its share through the arbiter's refill
-  (`doc/design_review.rst`, row 72) and to 0.69 to 0.79 while memory pauses
-  fill the 64 downstream writes (row 73), and with reads and writes in phases
-  of 100 cycles 12% of the write grants miss their phase through the
-  write-tag credits (row 74). The read latency is counted from the first
-  RVALID of the line, so time that a line spends in the memory before RVALID
-  is not counted (row 76). In that phased load the memory holds returned lines
+  credit cycles. With reads and writes in phases of 100 cycles, 12% of the
+  write grants miss their phase through the write-tag credits
+  (`doc/design_review.rst`, row 74). The read latency is counted from the first
+  RVALID of the line, so time that a line spends in the memory before RVALID is
+  not counted (row 76). In that phased load the memory holds returned lines
   while write tags take every other input cycle, and `top_latency_mixed` and
   `top_latency_reorder` measure 27 cycles from RVALID.
 - Layout misses its release figure.
-  - `smie_wpath` (29 register file macros) does not route. Global
-    routing ended congested at 40% and at 25% utilization
-    (`SYN_UTIL_smie_wpath`), the second with a total overflow of 9,197 at 23%
-    of the routing resources used.
+  - `smie_wpath` (29 register file macros) does not route. Global routing ended
+    congested at 40% and at 25% utilization (`SYN_UTIL_smie_wpath`), the second
+    with a total overflow of 9,197 at 23% of the routing resources used.
   - `smie_keystore` is routed with positive setup slack, but the flow's hold
     repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
     repairs its hold with a margin of 20 ps, and that run has not been made.
-  - `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and
-    `tweak_rest` have no run on this RTL at the current constraints.
+  - `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest`
+    have no run on this RTL at the current constraints. `mac_rest` (108,816
+    cells) and `search_jobs` (66,067 cells) stay past 50,000 cells, and the
+    top-level glue and the compare stage of `smie_search` are in no layout run.
   - `arb_small` misses setup at WC by 4.8 ps (total -14.8 ps) after routing,
     with every net routed, no router violation and positive hold slack. The
     worst path (84 pins) runs from the previous cycle's append register
-    (`append_list_prev_q`) through the list count of the answer registers,
-    the answer slot select and the meter reserve into a requester deficit.
-    Taking the reserve's list counts from the registered counts alone would
-    shorten it, and that change has not been made. Its detailed routing
-    peaked at 24.2 GB on this 24 GB machine. The first attempt, at 8 threads
-    beside a synthesis run, was stopped by the memory limit, and the second
-    resumed from global routing at 5 threads, while the memory limit stopped
-    the synthesis run beside it instead, so its wall time adds both parts. `mac_rest` (108,816 cells) and `search_jobs` (66,067 cells) stay past
-    50,000 cells, and the top-level glue and the compare stage of
-    `smie_search` are in no layout run.
+    (`append_list_prev_q`) through the list count of the answer registers, the
+    answer slot select and the meter reserve into a requester deficit. Taking
+    the reserve's list counts from the registered counts alone would shorten
+    it, and that change has not been made. Its detailed routing peaked at
+    24.2 GB. The run was resumed from global routing at 5 threads
+    (`SYN_CORES=5`) after a first attempt at 8 threads ran out of memory in
+    detailed routing, and its wall time adds both parts.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
@@ -527,20 +522,22 @@ pass fails the run until it is removed from the list. No test is listed.
   of the budget. It has not been run on two cores since commit 1c5fc76, whose
   run took 72.2 minutes of the 120 allowed.
 - A reset pulse that falls between two clock edges is not seen by
-  `disable iff`, so a bound property that spans an edge (`|=>`) can fire
-  across such a pulse. `smie_top_chk` guards its two response-hold properties
-  against it, after `top_reset_state` on the minimal build hit one. The other
-  21 such properties of the bound checkers have no guard, and none has fired.
+  `disable iff`, so a bound property that spans an edge (`|=>`) can fire across
+  such a pulse. `smie_top_chk` guards its two response-hold properties against
+  it, after `top_reset_state` on the minimal build hit one. The other 23 such
+  properties of the bound checkers have no guard, and none has fired.
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
-  57 minutes of CPU time. The arbiter's worst path (66 pins) and the MAC's (80
-  pins) are past 30 gate levels, although both keep more than 500 ps of slack.
+  57 minutes of CPU time. On the RTL of commit f3eb5ff the arbiter's worst path
+  (66 pins) and the MAC's (80 pins) are past 30 gate levels, although both keep
+  more than 500 ps of slack.
 - The wait of a correction job after a FIXED result cannot be seen exactly at
   the ports. `top_search_fixed_wait_load` takes the grant of the write-back as
   the earlier of the first FIXED read and the write-back's downstream AW, and
   allows the raw read 400 cycles to reach memory on top of the bound, so it
-  catches only a wait far past the bound. The worst wait it saw in `make test` was 45 cycles.
+  catches only a wait far past the bound. The worst wait it saw in `make test`
+  was 52 cycles.
 - A release waits for every maintenance operation of its slot, so same-line
   requests of other slots can lengthen it.
 - The full weight-3 correction runs outside CI (`make search-w3-top`, 123 CPU
@@ -567,10 +564,11 @@ pass fails the run until it is removed from the list. No test is listed.
   (at the predecessor's append on lane W and at its pick in g0, where the
   design uses w1 and g1). Cases P7 and P8 are shown by op table unit tests
   only, and no model constant reproduces P5 and P6.
-- The next arrival of a port reaches the merge select combinationally from
-  the read of its arrival queues when the port's output queue holds one entry,
-  and `smie_optable.sv` has about 665 lines, past the 600 of the house rule.
-  Neither has been synthesized or split yet.
+- The next arrival of a port reaches the merge select combinationally from the
+  read of its arrival queues when the port's output queue holds one entry, a
+  path that crosses from the ingress into the op table and is timed in the
+  stitched design (Synthesis). `smie_optable.sv` and `smie_arb.sv` have 666 and
+  683 lines, 564 and 580 of them logic, close to the 600 of the house rule.
 - The layout part `mac_final` restates the lane sum, whitening, tag compare,
   popcount and generation check of `smie_mac.sv`, which are expressions there
   and cannot be instantiated, so the two must be kept equal by hand.
@@ -578,24 +576,25 @@ pass fails the run until it is removed from the list. No test is listed.
   requires, so a master that holds RREADY low delays a key load or release of
   the slots it reads. Other slots are not delayed.
 - Of the 70 planted faults in `dv/mutants/mutants.tsv`, two are proved
-  equivalent with eqy. These are M26 (`dv/mutants/eqy/run.sh M26`, rerun after
-  the ingress tracker change) and M82, a loop of the arbiter's answer registers
-  that runs one pass past their end. Two are waived with their reasons (M29
-  and M58, loops that run one pass past the array ends of the arbiter's last
-  stage). Ten rows left the table because the op table rework removed their
-  lines, one (an initializer generate loop run one page too far) because slang
-  refuses to elaborate it, and one (M37) because the job epochs rewrote its
-  line. Later draws added rows for the new op table, arbiter, search,
-  initializer, scrubber and maintenance source. Rows M55, M56 and M61 left the table
-  because the two merge lanes and the shared refusal turns removed their
-  lines. Rows M63 to M72 were chosen, not drawn, on the second merge lane, the
-  refusal lists and append lanes, the W register and the clear of
-  `FAULT_STATUS`. Rows M73 to M79 were chosen on the MAC input rule (the turn
-  register and its reset, the choice between a returned line and a write tag,
-  merge priority and the readies of the R slice and the write-tag queue). Rows
-  M80 to M86 were drawn on the arbiter's answer registers, the read verifier's
-  port pick and the lines of the arbiter and read verifier that changed since
-  the cap check and the per-port release were added (`--since 2165910`).
+  equivalent with eqy. These are M26 (`dv/mutants/eqy/run.sh M26`) and M82
+  (`dv/mutants/eqy/run.sh M82`), a loop of the arbiter's answer registers that
+  runs one pass past their end. Two are waived with their reasons (M29 and M58,
+  loops that run one pass past the array ends of the arbiter's last stage). Ten
+  rows left the table because the op table rework removed their lines, one
+  (M10) because the write path no longer holds its line, one (an initializer
+  generate loop run one page too far) because slang refuses to elaborate it,
+  and one (M37) because the job epochs rewrote its line. Later draws added rows
+  for the new op table, arbiter, search, initializer, scrubber and maintenance
+  source. Rows M55, M56 and M61 left the table because the two merge lanes and
+  the shared refusal turns removed their lines. Rows M63 to M72 were chosen,
+  not drawn, on the second merge lane, the refusal lists and append lanes, the
+  W register and the clear of `FAULT_STATUS`. Rows M73 to M79 were chosen on
+  the MAC input rule (the turn register and its reset, the choice between a
+  returned line and a write tag, merge priority and the readies of the R slice
+  and the write-tag queue). Rows M80 to M86 were drawn on the arbiter's answer
+  registers, the read verifier's port pick and the lines of the arbiter and
+  read verifier that changed since the cap check and the per-port release were
+  added (`--since 2165910`).
 - The platform's Liberty views do not define what a fakeregfile read of the
   word written in the same cycle returns (`doc/design.rst`, RAMs). No unit
   issues such a read, which a bound assertion checks in every top-level test,
