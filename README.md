@@ -512,8 +512,8 @@ pass fails the run until it is removed from the list. No test is listed.
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
-  been simulated. Every unit netlist of the RTL of commit f3eb5ff passes its
-  own top-level test (`make gate-units`).
+  been simulated. Every unit netlist of the RTL of this tree passes its own
+  top-level test (`make gate-units`, Gate level).
 - `.ci/run` took 112.4 CPU minutes on commit c83f045 (8 cores), under the 150
   of the budget. It has not been run on two cores since commit 1c5fc76, whose
   run took 72.2 minutes of the 120 allowed.
@@ -525,9 +525,8 @@ pass fails the run until it is removed from the list. No test is listed.
 - The full-design figures come from unit-by-unit synthesis, so no logic is
   optimized across unit boundaries (`doc/design.rst`, Synthesis). The op table
   maps with ABC's area script because the speed script had not finished after
-  57 minutes of CPU time. On the RTL of commit f3eb5ff the arbiter's worst path
-  (66 pins) and the MAC's (80 pins) are past 30 gate levels, although both keep
-  more than 500 ps of slack.
+  57 minutes of CPU time. The arbiter's worst path (94 pins) keeps 181.0 ps of
+  slack and the MAC's (74 pins) 646.3 ps, both past 30 gate levels.
 - The wait of a correction job after a FIXED result cannot be seen exactly at
   the ports. `top_search_fixed_wait_load` takes the grant of the write-back as
   the earlier of the first FIXED read and the write-back's downstream AW, and
