@@ -1,5 +1,5 @@
-# units under 50,000 cells are laid out whole (one ingress port stands for the four), and the larger
-# ones through their parts (pnr-parts)
+# Every unit is laid out: those under 50,000 cells whole (one ingress port stands for the four),
+# the larger ones through the parts below, and the top-level glue through its reset synchronizer.
 SYN_PNR_UNITS ?= smie_maint smie_init smie_faultq smie_scrub smie_rverify smie_dnport smie_regs \
   smie_keystore smie_wpath smie_ingress
 
@@ -13,7 +13,8 @@ SYN_PNR_UNITS ?= smie_maint smie_init smie_faultq smie_scrub smie_rverify smie_d
 # into round 1) and f10 (round 10 into the tag compare) are laid out together with real S-boxes.
 SYN_PARTS ?= aes_block aes_last mac_final sbox_round sbox_key optable_merge optable_wake \
   optable_lists arb_group arb_source optable_small arb_small search_jobs search_ctrl search_feed \
-  search_ahead mac_rest tweak_rest
+  search_ahead search_rest mac_rest tweak_rest rst_sync
+SYN_PNR_RUNS ?= $(SYN_PNR_UNITS) $(SYN_PARTS)
 SYN_PART_aes_block = smie_syn_aes_stage ROUND 1 LANES 4
 SYN_PART_aes_last = smie_syn_aes_stage ROUND 10 LANES 1
 SYN_PART_mac_final = smie_syn_mac_final
@@ -47,6 +48,13 @@ SYN_PART_tweak_rest = smie_tweak
 SYN_STANDINS_tweak_rest = $(SYN_STANDINS_SBOX)
 SYN_STANDINS_search_ahead = $(SYN_STANDINS_SBOX)
 
+# The search whole outside its S-boxes, which alone holds its compare stage.
+SYN_PART_search_rest = smie_search
+SYN_STANDINS_search_rest = $(SYN_STANDINS_SBOX)
+
+# The top-level glue is the reset synchronizer and constant ties.
+SYN_PART_rst_sync = smie_rst_sync
+
 # Parts with many ports for their logic get a larger die, so that the pins fit on its edge.
 SYN_UTIL_optable_wake = 20
 SYN_UTIL_search_ctrl = 20
@@ -56,6 +64,19 @@ SYN_UTIL_search_ctrl = 20
 SYN_UTIL_smie_rverify = 25
 SYN_UTIL_smie_wpath = 25
 
+# Detailed routing takes memory in step with the die area, and the dies of the MAC and search
+# remainders at 40% ran out of 23 GB. Their global routing used 16% and 22% of the routing
+# resources there, so they are placed denser.
+SYN_UTIL_mac_rest = 65
+SYN_DENSITY_mac_rest = 0.75
+SYN_UTIL_search_rest = 65
+SYN_DENSITY_search_rest = 0.75
+
+# The reset synchronizer, a few cells, gets the die of the flow's smallest ASAP7 design, because
+# a die sized from the utilization has too few rows to place its flops.
+SYN_DIE_rst_sync = 0 0 16.2 16.2
+SYN_CORE_rst_sync = 1.08 1.08 15.12 15.12
+
 # runs whose macros are placed by a script of their own rather than by the macro placer
 SYN_MACROS_smie_rverify = syn/macros_smie_rverify.tcl
 
@@ -64,13 +85,26 @@ SYN_MACROS_smie_rverify = syn/macros_smie_rverify.tcl
 # that the routed wires leave the slack positive. Their setup slack is many times the margin.
 SYN_HOLD_smie_keystore = 20
 SYN_HOLD_smie_rverify = 20
+SYN_HOLD_tweak_rest = 20
+
+# Runs whose setup slack at WC came out a few ps short after detailed routing repair setup at the
+# clock tree and global routing stages with this margin in ps, for the slack the routed wires take.
+SYN_SETUP_arb_small = 50
+
+# Runs whose detailed routing comes within a few GB of 24 GB at five threads run on at most this
+# many, as arb_small ran out of memory at eight.
+SYN_CORES_arb_small = 5
 
 syn_unit = $(or $(word 1,$(SYN_PART_$(1))),$(1))
 syn_params = $(wordlist 2,$(words $(SYN_PART_$(1))),$(SYN_PART_$(1)))
 pnr_vars = SMIE_UNIT=$(call syn_unit,$(1)) SMIE_PARAMS="$(call syn_params,$(1))" \
   SMIE_DEFINES="$(SYN_DEFINES_$(1))" SMIE_STANDINS="$(SYN_STANDINS_$(1))" FLOW_VARIANT=$(1) \
   $(if $(SYN_UTIL_$(1)),CORE_UTILIZATION=$(SYN_UTIL_$(1))) \
+  $(if $(SYN_DENSITY_$(1)),PLACE_DENSITY=$(SYN_DENSITY_$(1))) \
+  $(if $(SYN_DIE_$(1)),CORE_UTILIZATION= DIE_AREA="$(SYN_DIE_$(1))" CORE_AREA="$(SYN_CORE_$(1))") \
   $(if $(SYN_HOLD_$(1)),HOLD_SLACK_MARGIN=$(SYN_HOLD_$(1))) \
+  $(if $(SYN_SETUP_$(1)),SETUP_SLACK_MARGIN=$(SYN_SETUP_$(1))) \
+  $(if $(SYN_CORES_$(1)),NUM_CORES=$(shell echo $$(( $(SYN_CORES) < $(SYN_CORES_$(1)) ? $(SYN_CORES) : $(SYN_CORES_$(1)) )))) \
   $(if $(SYN_MACROS_$(1)),MACRO_PLACEMENT_TCL=$(abspath $(SYN_MACROS_$(1))))
 
 # every run, whether it completed or not, is read back by syn/pnr_report.py, which fails on a
@@ -84,11 +118,11 @@ define syn_pnr_runs
 	exit $$failed
 endef
 
-# whole units through routing and extraction, then slack, drc and routing checks
+# every run through routing and extraction, then slack, drc and routing checks
 pnr: syn-flow-home
-	$(call syn_pnr_runs,$(SYN_PNR_UNITS))
+	$(call syn_pnr_runs,$(SYN_PNR_RUNS))
 
-# the parts of the large units, the same way
+# the parts alone
 pnr-parts: syn-flow-home
 	$(call syn_pnr_runs,$(SYN_PARTS))
 

@@ -78,11 +78,7 @@ def main():
     print("|" + "---|" * 13)
     status = 0
     for variant in args.variants:
-        target = (
-            f"make pnr SYN_PNR_UNITS={variant}"
-            if variant.startswith("smie_")
-            else f"make pnr-parts SYN_PARTS={variant}"
-        )
+        target = f"make pnr SYN_PNR_RUNS={variant}"
         try:
             check = reports / variant / "smie_check_final.txt"
             drc = reports / variant / "5_route_drc.rpt"
