@@ -59,10 +59,11 @@ SYN_PART_rst_sync = smie_rst_sync
 SYN_UTIL_optable_wake = 20
 SYN_UTIL_search_ctrl = 20
 
-# The register file macros of the write path (29) and the read verifier (16) have 512-bit buses,
-# and those of the write path congest global routing at the default utilization.
+# The register file macros of the write path (29) and the read verifier (16) have 512-bit buses
+# and congest global routing at the default utilization unless a script places them. Their dies
+# stay under about 30,000 um^2, because the detailed router's memory grows with the die area.
 SYN_UTIL_smie_rverify = 25
-SYN_UTIL_smie_wpath = 25
+SYN_UTIL_smie_wpath = 45
 
 # Detailed routing takes memory in step with the die area, and the dies of the MAC and search
 # remainders at 40% ran out of 23 GB. Their global routing used 16% and 22% of the routing
@@ -79,12 +80,15 @@ SYN_CORE_rst_sync = 1.08 1.08 15.12 15.12
 
 # runs whose macros are placed by a script of their own rather than by the macro placer
 SYN_MACROS_smie_rverify = syn/macros_smie_rverify.tcl
+SYN_MACROS_smie_wpath = syn/macros_smie_wpath.tcl
 
 # Runs whose hold slack at BC came out negative after detailed routing, with the flow's repair at
 # no margin, repair hold at the clock tree and global routing stages with this margin in ps, so
-# that the routed wires leave the slack positive. Their setup slack is many times the margin.
+# that the routed wires leave the slack positive. Their setup slack is many times the margin. The
+# write path takes the margin before routing, because its slack after global routing was 0.02 ps.
 SYN_HOLD_smie_keystore = 20
 SYN_HOLD_smie_rverify = 20
+SYN_HOLD_smie_wpath = 20
 SYN_HOLD_tweak_rest = 20
 
 # Runs whose setup slack at WC came out a few ps short after detailed routing repair setup at the

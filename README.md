@@ -124,7 +124,7 @@ planted-fault table.
 
 Other targets: `make model` runs the Murphi models (installs the Debian package
 rumur if missing), `make synth`, `make synth-unit`, `make pnr`,
-`make pnr-parts` and `make pnr-synth-<run>` run the OpenROAD flow (see `syn/`),
+`make pnr-parts` and `make pnr-synth-<run>` run the OpenROAD flow (Layout),
 `make gate` runs the gate-level checks (`make gate-reset`, `make gate-units`
 and `make gate-test`),
 `make search-w3` runs one full weight-3 correction at the unit level and
@@ -175,6 +175,7 @@ requirements' figures.
 | Initializer, 2,048 lines, alone and under full upstream load at maintenance weight 1 | | 0.282 and 0.161 lines per cycle | `make test` (`top_init_rate`) |
 | MAC pipeline, accept to result | | 21 cycles | `make test-crypto` (part of `make test`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores, commit c83f045, 2026-12-23 | at most 30 minutes | 19.3 minutes, 112.4 CPU minutes (test 42.0, planted faults 64.6), with a niced synthesis run beside it. A run of commit c699fe9 beside an un-niced layout run failed, because the op table proof reached its 540-second limit, and the proof takes 50 seconds in this run | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone with an empty HOME, `JOBS=6` on 8 cores, commit debf692, 2027-01-04 | at most 30 minutes | PASS in 56.5 minutes, 169.7 CPU minutes (test 67.1, planted faults 93.8), beside three to four un-niced and niced layout runs (one detailed router on eight threads) and an install of ccache. The layout files of later commits are not read by `make ci` | `.ci/run` (`make ci`) |
 | `.ci/run` confined to 2 cores (`taskset -c 0,1`) beside other builds, commit 1c5fc76, 2026-12-21 | | 72.2 minutes, 117.0 CPU minutes. That run failed on two coverage waivers whose lines had moved and on planted fault M59, which had no test yet; both are fixed since | `.ci/run` (`make ci`) |
 
 Every share figure counts each request under the definition of
@@ -286,27 +287,54 @@ Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc` at
 2,500 ps, because the MAC alone is close to 290,000 cells. Each unit holds its
 outputs for as long as every unit assumes at its inputs (`doc/design.rst`,
 Synthesis), so hold is met between units when every run meets it. `make pnr`
-takes the units under 50,000 cells through routing and extraction whole, with
-port 0 of the ingress standing for the four. `make pnr-parts` lays out the
-larger units through parts at the parameters their parents give them: the AES
-stage of `syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the
-one-lane last stage of the tweak and search pipelines), the MAC's first and
-last final stages of `syn/parts/smie_syn_mac_final.sv`, the S-box between two
-registers at 16 and 4 bytes, the op table and arbiter sub-units, the op table
-at 32 entries and 8 slots and the arbiter at 16 slots through the package size
-defines, the four control units of the correction search, and the MAC and the
-tweak pipeline and the run-ahead pipeline of the search with every S-box
-replaced by the pass-through of `syn/parts/standin/smie_sbox.sv`. Every round
-keeps its shift rows, mix columns and key addition and every pipeline register
-stays, while a path through a round is timed without the S-box delay, which the
-S-box parts time between registers. The flow's black boxes are not used,
-because OpenROAD cannot read a netlist with a black-box instance. The ready
-lists are laid out with all 256 entries but the 129 lists of an eight-slot
-table, because the 1,029 lists of the full size come to about 200,000 cells.
-`make pnr-synth-<run>` synthesizes one run alone and reports its cells and
-macros. `syn/pnr_report.py` prints one row per run from the flow's reports and
-fails on a missing report or a line it cannot read. Every layout runs alone
-with every core (`SYN_CORES` defaults to `nproc`).
+takes every run of `SYN_PNR_RUNS` in `mk/pnr.mk` through routing and
+extraction, one after the other, each with every core (`SYN_CORES` defaults to
+`nproc`). A run that fails does not stop the next one. At the end
+`syn/pnr_report.py` prints one row per run from the flow's reports and fails
+on any run that misses, and on a missing report or a line it cannot read, so
+`make pnr` fails whenever one layout misses. `make pnr SYN_PNR_RUNS=<run>`
+lays out one run, `make pnr-parts` the parts alone, and
+`make pnr-synth-<run>` synthesizes one run and reports its cells and macros.
+
+The units under 50,000 cells are laid out whole, with port 0 of the ingress
+standing for the four. The larger units are laid out through parts at the
+parameters their parents give them: the AES stage of
+`syn/parts/smie_syn_aes_stage.sv` (the MAC's four-lane stage and the one-lane
+last stage of the tweak and search pipelines), the MAC's first and last final
+stages of `syn/parts/smie_syn_mac_final.sv`, the S-box between two registers
+at 16 and 4 bytes, the op table and arbiter sub-units, the op table at 32
+entries and 8 slots and the arbiter at 16 slots through the package size
+defines, the four control units of the correction search, and the MAC, the
+tweak pipeline, the run-ahead pipeline of the search and the whole search with
+every S-box replaced by the pass-through of `syn/parts/standin/smie_sbox.sv`.
+Every round keeps its shift rows, mix columns and key addition and every
+pipeline register stays, while a path through a round is timed without the
+S-box delay, which the S-box parts time between registers. The flow's black
+boxes are not used, because OpenROAD cannot read a netlist with a black-box
+instance. The ready lists are laid out with all 256 entries but the 129 lists
+of an eight-slot table, because the 1,029 lists of the full size come to about
+200,000 cells. The top-level glue is the reset synchronizer, laid out alone as
+`rst_sync` on the die of the flow's smallest ASAP7 design, and constant ties.
+
+Some runs carry settings of their own in `mk/pnr.mk`, each a tightening of
+the layout rather than of the constraints. The register file macros of the
+read verifier and the write path are placed by `syn/macros_smie_rverify.tcl`
+and `syn/macros_smie_wpath.tcl` in back-to-back columns with their pins facing
+open logic, because every pin of these macros lies on one edge and the macro
+placer left them side by side with their pin edges a few microns apart.
+`smie_keystore`, `smie_rverify`, `smie_wpath` and `tweak_rest` repair hold
+with a margin of 20 ps (`SYN_HOLD_<run>`), and `arb_small` repairs setup with
+a margin of 50 ps (`SYN_SETUP_arb_small`), so that the routed wires leave the
+slack positive. Detailed routing takes memory in step with the die area rather
+than the cell count. The read verifier's die of about 29,000 µm² peaked at
+16.2 GB, the arbiter part's 23,400 µm² at 23.6 GB on five threads, and the
+46,000 µm² die of `mac_rest` at 40% utilization held 11.6 GB a tenth of the
+way through its first pass (Known issues). The die of `search_rest` is larger
+still (49,500 µm²). So `arb_small` runs on at most five threads
+(`SYN_CORES_arb_small`, it ran out of memory on eight), and `mac_rest` and
+`search_rest` are placed at 65% utilization and a density of 0.75, because
+their global routing at 40% used only 16% and 22% of the routing resources.
+A machine with 24 GB of memory or more is needed for `make pnr`.
 
 The part `mac_final` holds the MAC's stages f1 and f10 (`doc/design.rst`, MAC
 pipeline) with real S-boxes, between the registers that `smie_mac` gives them.
@@ -320,65 +348,71 @@ key steps are the RTL modules, while the lane sum, whitening, compare,
 popcount and generation check are expressions and a function inside
 `smie_mac.sv` and are restated in the part, which must be kept equal to it.
 
-The runs below were made one at a time on 8 cores. The runs of commits
-f47ba05 to 79f2685 (`smie_init`, `smie_scrub`, `smie_dnport`, `smie_regs`,
-`arb_source`), 10f4b51 (`arb_group`, `arb_small`), 970c129 (`smie_faultq`,
-`smie_ingress`, `optable_merge`, `optable_lists`, `optable_small`), eb3f2d0
-(`smie_maint`) and 1e46b07 (`mac_final`) hold their outputs to the minimum
-output delay of -50 ps, and the RTL of their units is that of this tree. The
-run of commit 0333aaf (`smie_rverify`) holds its outputs to -50 ps as well, repairs hold with a margin of 20 ps
-(`SYN_HOLD_smie_rverify` in `mk/pnr.mk`) and places its 16 register file
-macros with `syn/macros_smie_rverify.tcl`, in two back-to-back stacks of four
-per bank with their pins facing open logic, because the macro placer left them
-side by side with their pin edges a few microns apart. Its RTL is that of this
-tree except that the bank constants were declared in `smie_pkg.sv` rather than
-in the unit. The runs of commits 37619fa
-(`smie_keystore`, `sbox_key`, `sbox_round`) and 16b1492
-(`optable_wake`, `search_ctrl`, `search_feed`, `aes_last`, `aes_block`) were
-constrained with 0 ps, so their hold slack at the outputs is not that of the
-current constraints, and `optable_wake` was laid out before a change of the
-list package in parts that it does not use. Several runs shared the machine with niced test builds,
-synthesis and gate-level builds, which lengthened their wall times. Every run
-is routed with every net connected and no router violation. Every run but
-`smie_keystore` and `arb_small` has no negative setup or hold slack at either
-corner. `smie_keystore` ends with a hold slack of -3.9 ps at BC and `arb_small`
-with a setup slack of -4.8 ps at WC, which fail their runs' checks (Known
-issues). `smie_wpath` has no routed run on this RTL (Known
-issues).
+The runs below were made on 8 cores, alone or beside other runs where the wall
+time column says so, and the RTL of every unit in them is that of this tree.
+The column Commit gives the commit of each run. The nine whole units of commit
+9cd58c7 were laid out by one plain `make pnr` of that commit from a clean
+checkout, and their peak memory, where given, is that of earlier runs of the
+same units with the same result to the last digit. The runs marked debf692
+were made on the RTL, constraints and per-run settings of that commit, and
+`smie_wpath` on those of this tree. The runs of commit 16b1492
+(`optable_wake`, `search_feed`, `aes_block`) were constrained with a minimum
+output delay of 0 ps, so their hold slack at the outputs is not that of the
+current -50 ps, and `optable_wake` was laid out before a change of the list
+package in parts that it does not use. These three were not run again after
+the constraints changed. Every run in the table is routed with every net
+connected and no router violation, and has no negative setup or hold slack at
+either corner. The wall time is the sum of the flow's stage times.
 
-| Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 10 | 1.9 | `make pnr SYN_PNR_UNITS=smie_maint` |
-| `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +8.4 | 8 | 4.2 | `make pnr SYN_PNR_UNITS=smie_init` |
-| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 19 | not recorded | `make pnr SYN_PNR_UNITS=smie_faultq` |
-| `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +9.8 | 13 | 4.9 | `make pnr SYN_PNR_UNITS=smie_scrub` |
-| `smie_dnport` | 32,836 | 2 | 5,154 | 32,342 | +905.9 / +1,387.8 | +68.9 / +13.1 | 31 | 12.8 | `make pnr SYN_PNR_UNITS=smie_dnport` |
-| `smie_regs` | 32,785 | 0 | 4,063 | 32,316 | +477.9 / +1,131.2 | +57.3 / +9.4 | 25 | 11.5 | `make pnr SYN_PNR_UNITS=smie_regs` |
-| `smie_keystore` | 46,850 | 3 | 10,580 | 45,273 | +726.9 / +1,407.6 | +62.7 / -3.9, a miss | 122 | 18.8 | `make pnr SYN_PNR_UNITS=smie_keystore` |
-| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 112 | not recorded | `make pnr SYN_PNR_UNITS=smie_ingress` |
-| `smie_rverify` | 31,471 | 16 | 7,315 | 28,767 | +231.2 / +1,069.1 | +38.6 / +7.1 | 37 | 16.2 | `make pnr SYN_PNR_UNITS=smie_rverify` |
-| `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +49.4 | 6 | 2.6 | `make pnr-parts SYN_PARTS=sbox_key` |
-| `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | `make pnr-parts SYN_PARTS=arb_source` |
-| `sbox_round` | 6,180 | 0 | 741 | 5,900 | +1,346.9 / +1,933.3 | +44.2 / +44.8 | 13 | 4.5 | `make pnr-parts SYN_PARTS=sbox_round` |
-| `arb_group` | 7,359 | 0 | 824 | 7,098 | +716.3 / +1,415.6 | +56.3 / +6.7 | 13 | 7.4 | `make pnr-parts SYN_PARTS=arb_group` |
-| `arb_small` | 84,963 | 0 | 9,470 | 82,474 | -4.8 / +1,075.8, a miss | +75.8 / +33.7 | 106 | 24.2 | `make pnr-parts SYN_PARTS=arb_small SYN_CORES=5` |
-| `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 | 48 | 10.6 | `make pnr-parts SYN_PARTS=optable_wake` |
-| `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +56.6 / +39.5 | 21 | 5.5 | `make pnr-parts SYN_PARTS=search_ctrl` |
-| `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | `make pnr-parts SYN_PARTS=optable_merge` |
-| `optable_lists` | 53,614 | 0 | 6,580 | 51,345 | +235.7 / +895.7 | +50.4 / +44.7 | 97 | not recorded | `make pnr-parts SYN_PARTS=optable_lists` |
-| `optable_small` | 59,371 | 0 | 7,166 | 57,461 | +435.5 / +1,032.7 | +32.7 / +7.6 | 121 | not recorded | `make pnr-parts SYN_PARTS=optable_small` |
-| `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 | 35 | 5.4 | `make pnr-parts SYN_PARTS=search_feed` |
-| `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +34.5 | 18 | 4.5 | `make pnr-parts SYN_PARTS=aes_last` |
-| `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 | 51 | 10.3 | `make pnr-parts SYN_PARTS=aes_block` |
-| `mac_final` | 23,027 | 0 | 3,082 | 23,605 | +368.0 / +1,536.2 | +37.7 / +7.5 | 93 | 8.8 | `make pnr-parts SYN_PARTS=mac_final` |
+| Run | Cells | Macros | Area (µm²) | Routed nets | Setup WC / BC (ps) | Hold WC / BC (ps) | Wall time (min) | Peak memory (GB) | Commit | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `smie_maint` | 997 | 0 | 112 | 1,046 | +1,036.4 / +1,284.3 | +33.3 / +13.1 | 4 | 1.9 | 9cd58c7 | `make pnr` |
+| `smie_init` | 5,528 | 0 | 702 | 5,263 | +1,151.1 / +1,616.2 | +46.1 / +8.4 | 7 | 4.2 | 9cd58c7 | `make pnr` |
+| `smie_faultq` | 8,029 | 2 | 1,483 | 7,621 | +911.3 / +1,486.6 | +58.6 / +11.8 | 10 | not recorded | 9cd58c7 | `make pnr` |
+| `smie_scrub` | 9,197 | 0 | 1,112 | 8,763 | +237.7 / +1,167.2 | +43.0 / +9.8 | 9 | 4.9 | 9cd58c7 | `make pnr` |
+| `smie_rverify` | 31,471 | 16 | 7,315 | 28,767 | +231.2 / +1,069.1 | +38.6 / +7.1 | 34 | 16.2 | 9cd58c7 | `make pnr` |
+| `smie_dnport` | 32,836 | 2 | 5,154 | 32,342 | +905.9 / +1,387.8 | +68.9 / +13.1 | 28 | 12.8 | 9cd58c7 | `make pnr` |
+| `smie_regs` | 32,785 | 0 | 4,063 | 32,316 | +477.9 / +1,131.2 | +57.3 / +9.4 | 29 | 11.5 | 9cd58c7 | `make pnr` |
+| `smie_keystore` | 47,128 | 3 | 10,600 | 45,551 | +726.3 / +1,399.8 | +65.9 / +13.4 | 44 | not recorded | 9cd58c7 | `make pnr` |
+| `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 44 | not recorded | 9cd58c7 | `make pnr` |
+| `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | 79f2685 | `make pnr SYN_PNR_RUNS=arb_source` |
+| `arb_group` | 7,359 | 0 | 824 | 7,098 | +716.3 / +1,415.6 | +56.3 / +6.7 | 13 | 7.4 | 10f4b51 | `make pnr SYN_PNR_RUNS=arb_group` |
+| `arb_small` | 85,000 | 0 | 9,475 | 82,511 | +16.6 / +1,061.3 | +76.9 / +34.8 | 152, beside other runs (detailed routing 142) | 23.6 | debf692 | `make pnr SYN_PNR_RUNS=arb_small` |
+| `optable_merge` | 14,593 | 0 | 1,429 | 14,688 | +487.8 / +1,051.7 | +69.7 / +16.6 | 24 | not recorded | 970c129 | `make pnr SYN_PNR_RUNS=optable_merge` |
+| `optable_lists` | 53,614 | 0 | 6,580 | 51,345 | +235.7 / +895.7 | +50.4 / +44.7 | 97 | not recorded | 970c129 | `make pnr SYN_PNR_RUNS=optable_lists` |
+| `optable_small` | 59,371 | 0 | 7,166 | 57,461 | +435.5 / +1,032.7 | +32.7 / +7.6 | 121 | not recorded | 970c129 | `make pnr SYN_PNR_RUNS=optable_small` |
+| `optable_wake` | 22,958 | 0 | 2,132 | 25,019 | +828.1 / +1,569.8 | +57.9 / +38.6 at 0 ps | 48 | 10.6 | 16b1492 | `make pnr SYN_PNR_RUNS=optable_wake` |
+| `sbox_key` | 1,828 | 0 | 210 | 1,687 | +1,440.8 / +1,935.2 | +47.9 / +11.0 | 8, beside other runs | 1.4 | debf692 | `make pnr SYN_PNR_RUNS=sbox_key` |
+| `sbox_round` | 6,198 | 0 | 742 | 5,918 | +1,345.2 / +1,931.7 | +43.9 / +6.5 | 18, beside other runs | 2.3 | debf692 | `make pnr SYN_PNR_RUNS=sbox_round` |
+| `aes_last` | 8,542 | 0 | 1,044 | 8,213 | +1,156.0 / +1,680.6 | +29.3 / +10.9 | 22, beside other runs | 3.0 | debf692 | `make pnr SYN_PNR_RUNS=aes_last` |
+| `aes_block` | 30,154 | 0 | 3,639 | 29,492 | +850.7 / +1,654.8 | +22.1 / +26.9 at 0 ps | 51 | 10.3 | 16b1492 | `make pnr SYN_PNR_RUNS=aes_block` |
+| `mac_final` | 23,027 | 0 | 3,082 | 23,605 | +368.0 / +1,536.2 | +37.7 / +7.5 | 93 | 8.8 | 1e46b07 | `make pnr SYN_PNR_RUNS=mac_final` |
+| `tweak_rest` | 21,055 | 8 | 5,495 | 20,067 | +1,321.5 / +1,448.4 | +51.5 / +11.6 | 69, beside other runs, placement from a first attempt whose hold at BC ended at -2.0 ps | 9.6 | debf692 | `make pnr SYN_PNR_RUNS=tweak_rest` |
+| `search_ctrl` | 9,136 | 0 | 1,054 | 9,339 | +893.0 / +1,324.2 | +6.6 / +3.1 | 32, beside other runs | 3.9 | debf692 | `make pnr SYN_PNR_RUNS=search_ctrl` |
+| `search_feed` | 11,811 | 0 | 1,287 | 13,014 | +1,071.3 / +1,305.5 | +98.8 / +51.6 at 0 ps | 35 | 5.4 | 16b1492 | `make pnr SYN_PNR_RUNS=search_feed` |
+| `rst_sync` | 116 | 0 | 5 | 14 | +1,852.8 / +1,933.6 | +42.7 / +12.4 | 3 | 0.9 | debf692 | `make pnr SYN_PNR_RUNS=rst_sync` |
 
 Cell counts are those after placement, with buffers, tap cells and the clock
 tree. The worst setup path of `mac_final` at WC runs from the key register of
 f10 (`final_key_q`) through the round 10 key step, round, tag compare and
 popcount into bit 4 of the syndrome in `out_q`. Its worst hold path at BC, and
 that of `smie_maint`, is an output register against the minimum output delay
-(`mac_out_valid` in `mac_final`). The table below gives every RTL module with
-the run that lays it out.
+(`mac_out_valid` in `mac_final`). Runs made before commit debf692 named their
+make target as `make pnr SYN_PNR_UNITS=<run>` or
+`make pnr-parts SYN_PARTS=<run>`, which ran the same flow with the same
+settings. The runs in the table add up to about 17 hours of wall time on 8
+cores, which is about what a plain `make pnr` takes without `smie_wpath`,
+`mac_rest`, `search_rest`, `search_jobs` and `search_ahead`.
+
+Five runs of `make pnr` are not in the table, so `make pnr` fails on this tree
+(Known issues). `smie_wpath`, with its macro script at 45% utilization,
+passes global routing with no overflow at 21% of the routing resources, with
++843.1 ps of setup slack at WC and +19.9 ps of hold slack at BC after the hold
+repair, and its detailed routing has not completed on this tree. `mac_rest`
+and `search_rest` were not routed, and `search_jobs` and `search_ahead` have
+never been laid out.
+
+The table below gives every RTL module with the run that lays it out.
 
 | Module | Run | Routed on this RTL |
 |---|---|---|
@@ -387,23 +421,23 @@ the run that lays it out.
 | `smie_fifo` | inside `smie_dnport` (also `smie_init`, `smie_regs`, `smie_keystore`, `smie_wpath`, `smie_ingress`) | yes |
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
-| `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | routed, hold at BC missed by 3.9 ps |
-| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no, global routing ends congested at 40% and at 25% utilization |
+| `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | yes |
+| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no (Known issues) |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
-| `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes |
+| `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes (`aes_block` at 0 ps) |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
 | `smie_optable` | `optable_small` (32 entries, 8 slots) | yes |
-| `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | `optable_merge` yes, `optable_wake` before the list package change |
+| `smie_optable_merge`, `smie_optable_wake` | their own parts, also in `optable_small` | yes (`optable_wake` at 0 ps, before the list package change) |
 | `smie_optable_lists` | its own part, also in `optable_small` | yes |
-| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | routed, setup at WC missed by 4.8 ps |
+| `smie_arb`, `smie_arb_answer` | `arb_small` (16 slots, its minimum) | yes |
 | `smie_arb_group`, `smie_arb_source` | their own parts, also in `arb_small` | yes |
-| `smie_mac` | `mac_rest` (108,816 cells), its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` not yet run |
-| `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | not yet run |
-| `smie_search_ctrl`, `smie_search_feed` | their own parts | yes |
-| `smie_search_jobs`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells) | not yet run |
-| `smie_search_aes` | `search_ahead`, its rounds in `aes_last` | not yet run |
-| `smie_search` | none whole (108,956 cells without S-boxes). Its compare stage, about 100 flops and a popcount, is in no run | no |
-| `smie_top`, `smie_rst_sync` | none. The glue is five cells and the unit instances, and laying it out would need abstracts of the units | no |
+| `smie_mac` | `mac_rest`, its rounds in `aes_block` and `aes_last`, its stages f1 and f10 whole in `mac_final` | `mac_final` yes, `mac_rest` no (Known issues) |
+| `smie_tweak` | `tweak_rest`, its rounds in `aes_last` | yes |
+| `smie_search_ctrl`, `smie_search_feed` | their own parts, also in `search_rest` | yes (`search_feed` at 0 ps) |
+| `smie_search_jobs`, `smie_search_ahead` | their own parts (`search_jobs` has 66,067 cells), also in `search_rest` | no, not yet run |
+| `smie_search_aes` | `search_ahead` and `search_rest`, its rounds in `aes_last` | no |
+| `smie_search` | `search_rest` (141,148 cells without S-boxes), which alone holds its compare stage | no (Known issues) |
+| `smie_top`, `smie_rst_sync` | `rst_sync`. The rest of the glue is constant ties and the unit instances | `rst_sync` yes |
 
 The five packages hold no logic of their own.
 
@@ -487,36 +521,44 @@ pass fails the run until it is removed from the list. No test is listed.
   not counted (row 76). In that phased load the memory holds returned lines
   while write tags take every other input cycle, and `top_latency_mixed` and
   `top_latency_reorder` measure 27 cycles from RVALID.
-- Layout misses its release figure.
-  - `smie_wpath` (29 register file macros) does not route. Global routing ended
-    congested at 40% and at 25% utilization (`SYN_UTIL_smie_wpath`), the second
-    with a total overflow of 9,197 at 23% of the routing resources used.
-  - `smie_keystore` is routed with positive setup slack, but the flow's hold
-    repair at no margin leaves -3.9 ps at BC, so its run fails. `mk/pnr.mk`
-    repairs its hold with a margin of 20 ps, and that run has not been made.
-  - `optable_wake`, `mac_rest`, `search_ahead`, `search_jobs` and `tweak_rest`
-    have no run on this RTL at the current constraints. `mac_rest` (108,816
-    cells) and `search_jobs` (66,067 cells) stay past 50,000 cells, and the
-    top-level glue and the compare stage of `smie_search` are in no layout run.
-  - `arb_small` misses setup at WC by 4.8 ps (total -14.8 ps) after routing,
-    with every net routed, no router violation and positive hold slack. The
-    worst path (84 pins) runs from the previous cycle's append register
-    (`append_list_prev_q`) through the list count of the answer registers, the
-    answer slot select and the meter reserve into a requester deficit. Taking
-    the reserve's list counts from the registered counts alone would shorten
-    it, and that change has not been made. Its detailed routing peaked at
-    24.2 GB. The run was resumed from global routing at 5 threads
-    (`SYN_CORES=5`) after a first attempt at 8 threads ran out of memory in
-    detailed routing, and its wall time adds both parts.
+- `make pnr` does not pass on this tree, because not every run has been
+  routed with the settings of this tree (Layout).
+  - `mac_rest` (the MAC without S-boxes, 108,703 cells after synthesis) and
+    `search_rest` (the search without S-boxes, 141,148 cells) are not routed.
+    At 40% utilization both passed global routing with no overflow and a setup
+    slack of +891.1 ps and +320.0 ps at WC. The detailed router of
+    `mac_rest` held 11.6 GB at a tenth of its first pass and grew to 22.7 GB
+    before it was killed when memory ran out, beside the router of another
+    run. That of `search_rest`, on a larger die, was stopped by hand in pin
+    access, before routing began, to leave the memory to other runs. `mk/pnr.mk` now places both at 65%
+    utilization and a density of 0.75, for a die of about 29,000 µm² like the
+    read verifier's. A run of `mac_rest` at those settings was placed and its
+    clock tree built with +902.7 ps of setup slack at WC, and was stopped in
+    global routing for lack of time. No run of `search_rest` at 65% was made.
+    Neither is known to route on a machine with 24 GB.
+  - `search_jobs` and `search_ahead` have never been laid out, and
+    `optable_wake`, `search_feed` and `aes_block` were laid out with a minimum
+    output delay of 0 ps and not run again at the current -50 ps.
+  - `smie_wpath` is placed by `syn/macros_smie_wpath.tcl` at 45% utilization,
+    for a die of 29,830 µm². Its global routing ends with no overflow, and its
+    detailed routing has not completed on this tree. At 20% utilization the
+    same column plan routed globally, and the detailed router passed 23 GB at
+    30% of its first pass and was stopped.
+  - Splitting the MAC and search remainders into parts that fit the router's
+    memory would need their pipelines cut into modules of their own, which has
+    not been done.
 - `make gate-test`, the whole stitched netlist in the testbench, has not
   completed in two attempts (Gate level). The Verilator build was stopped after
   about nine minutes with one of 18 unit libraries built, and an Icarus build
   of older netlists after 39 minutes and 10 GB. The stitched netlist has not
   been simulated. Every unit netlist of the RTL of this tree passes its own
   top-level test (`make gate-units`, Gate level).
-- `.ci/run` took 112.4 CPU minutes on commit c83f045 (8 cores), under the 150
-  of the budget. It has not been run on two cores since commit 1c5fc76, whose
-  run took 72.2 minutes of the 120 allowed.
+- `.ci/run` took 112.4 CPU minutes on commit c83f045 (8 cores, alone but for a
+  niced synthesis run), under the 150 of the budget, and 169.7 CPU minutes and
+  56.5 minutes of wall time on commit debf692 (`JOBS=6`), over the budget of
+  150 and the aim of 30 minutes, beside layout runs that kept every core busy.
+  It has not been run on an otherwise idle machine since, nor on two cores
+  since commit 1c5fc76, whose run took 72.2 minutes of the 120 allowed.
 - A reset pulse that falls between two clock edges is not seen by
   `disable iff`, so a bound property that spans an edge (`|=>`) can fire across
   such a pulse. `smie_top_chk` guards its two response-hold properties against
