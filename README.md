@@ -355,7 +355,7 @@ The column Commit gives the commit of each run. The nine whole units of commit
 checkout, and their peak memory, where given, is that of earlier runs of the
 same units with the same result to the last digit. The runs marked debf692
 were made on the RTL, constraints and per-run settings of that commit, and
-`smie_wpath` on those of this tree. The runs of commit 16b1492
+`smie_wpath` on those of commit da45659. The runs of commit 16b1492
 (`optable_wake`, `search_feed`, `aes_block`) were constrained with a minimum
 output delay of 0 ps, so their hold slack at the outputs is not that of the
 current -50 ps, and `optable_wake` was laid out before a change of the list
@@ -375,6 +375,7 @@ either corner. The wall time is the sum of the flow's stage times.
 | `smie_regs` | 32,785 | 0 | 4,063 | 32,316 | +477.9 / +1,131.2 | +57.3 / +9.4 | 29 | 11.5 | 9cd58c7 | `make pnr` |
 | `smie_keystore` | 47,128 | 3 | 10,600 | 45,551 | +726.3 / +1,399.8 | +65.9 / +13.4 | 44 | not recorded | 9cd58c7 | `make pnr` |
 | `smie_ingress` | 50,403 | 0 | 7,012 | 49,080 | +711.0 / +1,360.0 | +67.8 / +5.6 | 44 | not recorded | 9cd58c7 | `make pnr` |
+| `smie_wpath` | 57,171 | 29 | 13,982 | 55,871 | +897.9 / +1,281.6 | +47.5 / +19.9 | 106, beside other runs, placement from earlier attempts with the same settings | 18.7 | da45659 | `make pnr SYN_PNR_RUNS=smie_wpath` |
 | `arb_source` | 1,074 | 0 | 107 | 1,166 | +1,289.1 / +1,679.3 | +72.7 / +9.5 | 3 | 2.0 | 79f2685 | `make pnr SYN_PNR_RUNS=arb_source` |
 | `arb_group` | 7,359 | 0 | 824 | 7,098 | +716.3 / +1,415.6 | +56.3 / +6.7 | 13 | 7.4 | 10f4b51 | `make pnr SYN_PNR_RUNS=arb_group` |
 | `arb_small` | 85,000 | 0 | 9,475 | 82,511 | +16.6 / +1,061.3 | +76.9 / +34.8 | 152, beside other runs (detailed routing 142) | 23.6 | debf692 | `make pnr SYN_PNR_RUNS=arb_small` |
@@ -400,17 +401,15 @@ that of `smie_maint`, is an output register against the minimum output delay
 (`mac_out_valid` in `mac_final`). Runs made before commit debf692 named their
 make target as `make pnr SYN_PNR_UNITS=<run>` or
 `make pnr-parts SYN_PARTS=<run>`, which ran the same flow with the same
-settings. The runs in the table add up to about 17 hours of wall time on 8
-cores, which is about what a plain `make pnr` takes without `smie_wpath`,
-`mac_rest`, `search_rest`, `search_jobs` and `search_ahead`.
+settings. The runs in the table add up to about 18 hours of wall time on 8
+cores, which is about what a plain `make pnr` takes without `mac_rest`,
+`search_rest`, `search_jobs` and `search_ahead`.
 
-Five runs of `make pnr` are not in the table, so `make pnr` fails on this tree
-(Known issues). `smie_wpath`, with its macro script at 45% utilization,
-passes global routing with no overflow at 21% of the routing resources, with
-+843.1 ps of setup slack at WC and +19.9 ps of hold slack at BC after the hold
-repair, and its detailed routing has not completed on this tree. `mac_rest`
-and `search_rest` were not routed, and `search_jobs` and `search_ahead` have
-never been laid out.
+Four runs of `make pnr` are not in the table, so `make pnr` fails on this tree
+(Known issues). `mac_rest` and `search_rest` were not routed, and
+`search_jobs` and `search_ahead` have never been laid out. The write path's
+detailed routing at 45% utilization peaked at 18.7 GB, where at 20% it had
+passed 23 GB before a third of its first pass.
 
 The table below gives every RTL module with the run that lays it out.
 
@@ -422,7 +421,7 @@ The table below gives every RTL module with the run that lays it out.
 | `smie_ram_1r1w` | inside `smie_faultq`, `smie_dnport` (also `smie_rverify`, `smie_wpath`, `tweak_rest`) | yes |
 | `smie_regs`, `smie_regs_cmd` | `smie_regs` | yes |
 | `smie_keystore`, `smie_keystore_keyuse`, `smie_ram_1p` | `smie_keystore` | yes |
-| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | no (Known issues) |
+| `smie_wpath`, `smie_wpath_lineq` | `smie_wpath` | yes |
 | `smie_ingress`, `smie_ingress_rd`, `smie_ingress_wr`, `smie_ingress_rr`, `smie_ingress_order`, `smie_ingress_lowest` | `smie_ingress` (port 0) | yes |
 | `smie_aes_round`, `smie_aes_key_step` | `aes_block`, `aes_last` | yes (`aes_block` at 0 ps) |
 | `smie_sbox` | `sbox_round`, `sbox_key` (also inside `aes_block`, `aes_last`) | yes |
@@ -530,20 +529,15 @@ pass fails the run until it is removed from the list. No test is listed.
     `mac_rest` held 11.6 GB at a tenth of its first pass and grew to 22.7 GB
     before it was killed when memory ran out, beside the router of another
     run. That of `search_rest`, on a larger die, was stopped by hand in pin
-    access, before routing began, to leave the memory to other runs. `mk/pnr.mk` now places both at 65%
-    utilization and a density of 0.75, for a die of about 29,000 µm² like the
-    read verifier's. A run of `mac_rest` at those settings was placed and its
+    access, before routing began, to leave the memory to other runs.
+    `mk/pnr.mk` now places both at 65% utilization and a density of 0.75, for
+    a die of about 29,000 µm² like the read verifier's. A run of `mac_rest` at those settings was placed and its
     clock tree built with +902.7 ps of setup slack at WC, and was stopped in
     global routing for lack of time. No run of `search_rest` at 65% was made.
     Neither is known to route on a machine with 24 GB.
   - `search_jobs` and `search_ahead` have never been laid out, and
     `optable_wake`, `search_feed` and `aes_block` were laid out with a minimum
     output delay of 0 ps and not run again at the current -50 ps.
-  - `smie_wpath` is placed by `syn/macros_smie_wpath.tcl` at 45% utilization,
-    for a die of 29,830 µm². Its global routing ends with no overflow, and its
-    detailed routing has not completed on this tree. At 20% utilization the
-    same column plan routed globally, and the detailed router passed 23 GB at
-    30% of its first pass and was stopped.
   - Splitting the MAC and search remainders into parts that fit the router's
     memory would need their pipelines cut into modules of their own, which has
     not been done.
